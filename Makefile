@@ -1,0 +1,68 @@
+# =============================================================================
+# Makefile : lint, elaboration and test entry points
+# =============================================================================
+
+ROOT   := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILDS := offload inline
+PYTHON ?= python3
+ARGS   ?=
+
+# Yosys's abc can hang on a long TMPDIR, so every yosys run uses /tmp.
+YOSYS := TMPDIR=/tmp yosys
+
+.PHONY: all lint elab test mutants clean format-check
+.PHONY: model coverage formal synth pnr
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	cd $(ROOT) && dv/scripts/lint.sh $(BUILDS)
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab:
+	@cd $(ROOT) && mkdir -p build/elab && status=0; \
+	for build in $(BUILDS); do \
+	  start=$$(date +%s); \
+	  echo "elab $$build: yosys read_slang, log in build/elab/$$build.log"; \
+	  if $(YOSYS) -q -l build/elab/$$build.log \
+	       -p "read_slang -f rtl/spb_$$build.f --top spb_$$build; script dv/scripts/elab.ys"; then \
+	    echo "elab $$build: clean ($$(( $$(date +%s) - start )) s)"; \
+	  else \
+	    echo "elab $$build: FAILED ($$(( $$(date +%s) - start )) s)"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	cd $(ROOT) && $(PYTHON) dv/scripts/run_tests.py $(ARGS)
+
+mutants:
+	cd $(ROOT) && $(PYTHON) dv/scripts/mutants.py run $(ARGS)
+
+# -----------------------------------------------------------------------------
+# Flows not yet in place
+# -----------------------------------------------------------------------------
+model coverage formal synth pnr:
+	@echo "make $@: not available yet" >&2; exit 1
+
+# -----------------------------------------------------------------------------
+# Housekeeping
+# -----------------------------------------------------------------------------
+format-check:
+	@cd $(ROOT) && status=0; \
+	for file in rtl/*.sv; do \
+	  verible-verilog-format --verify "$$file" >/dev/null 2>&1 || { echo "format-check: $$file would change"; status=1; }; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(ROOT)/build

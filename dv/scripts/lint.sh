@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# =============================================================================
+# lint.sh : Verilator and slang lint of the shipped builds
+# =============================================================================
+set -uo pipefail
+
+cd "$(dirname "$0")/../.."
+
+waivers=rtl/lint/verilator.vlt
+
+# slang waivers
+# The package serves both builds, the register map and the software header, so
+# every build leaves some of its constants and types unused.
+# A size cast of an int loop index, such as 4'(i), is signed by definition and
+# slang reports it as a sign conversion. Verilator -Wall checks every width.
+slang_flags=(
+  -q
+  -Weverything
+  -Werror
+  -Wno-unused-package-parameter
+  -Wno-unused-package-typedef
+  -Wno-sign-conversion
+)
+
+status=0
+
+# Waiver reasons
+# Every lint_off needs a comment on the line itself or in the comment block
+# directly above it.
+if [[ ! -f $waivers ]]; then
+  echo "lint: $waivers missing"
+  status=1
+elif ! awk '
+    /^[ \t]*\/\// { reason = 1; next }
+    /^[ \t]*$/    { reason = 0; next }
+    /^[ \t]*lint_off/ {
+      if (!reason && !/\/\//) { print FILENAME ":" FNR ": waiver without a reason"; bad = 1 }
+      next
+    }
+    { reason = 0 }
+    END { exit bad }' "$waivers"; then
+  status=1
+fi
+
+builds=("$@")
+if [[ ${#builds[@]} -eq 0 ]]; then
+  builds=(offload inline)
+fi
+
+for build in "${builds[@]}"; do
+  filelist=rtl/spb_${build}.f
+  top=spb_${build}
+  if [[ ! -f $filelist ]]; then
+    echo "lint $build: $filelist missing"
+    status=1
+    continue
+  fi
+
+  echo "lint $build: verilator"
+  if ! verilator --lint-only --quiet-stats -Wall "$waivers" -f "$filelist" --top-module "$top"; then
+    echo "lint $build: verilator failed"
+    status=1
+  fi
+
+  echo "lint $build: slang"
+  if ! slang "${slang_flags[@]}" -f "$filelist" --top "$top"; then
+    echo "lint $build: slang failed"
+    status=1
+  fi
+done
+
+exit $status
