@@ -1,0 +1,613 @@
+=========================================
+Sprayberry-NBLDPC Interface Specification
+=========================================
+
+Sprayberry-NBLDPC decodes non-binary LDPC codes over GF(64) and GF(256) with codewords of
+up to 4,096 bits, using profiles that software loads at run time. It ships as two builds
+from one source. The Offload build (top ``spb_offload``) encodes and decodes jobs that
+software posts on descriptor rings in system memory, through an AXI4 manager. The Inline
+build (top ``spb_inline``) decodes bursts that arrive on an AXI4-Stream input and sends
+one packet per job on an AXI4-Stream output, with 16 HARQ processes in on-chip SRAM.
+Both builds have an APB4 register port and one interrupt, and run on one clock.
+
+The algorithm, including the bit-exact message arithmetic, is defined in the
+Sprayberry-NBLDPC Decoding Algorithm document.
+
+1. Ports
+========
+
+1.1 Common ports
+----------------
+
+Both tops have the following ports.
+
+=================  =====  =====  ==============================================
+Port               Dir    Width  Description
+=================  =====  =====  ==============================================
+clk                in     1      Clock, 480 MHz target
+rst_n              in     1      Asynchronous reset, active low
+apb_psel           in     1      APB4 select
+apb_penable        in     1      APB4 enable
+apb_pwrite         in     1      APB4 write
+apb_paddr          in     12     APB4 byte address
+apb_pwdata         in     32     APB4 write data
+apb_pstrb          in     4      APB4 write strobes
+apb_pprot          in     3      APB4 protection (ignored)
+apb_pready         out    1      APB4 ready
+apb_prdata         out    32     APB4 read data
+apb_pslverr        out    1      APB4 error
+irq                out    1      Interrupt, level, active high
+=================  =====  =====  ==============================================
+
+1.2 Offload ports
+-----------------
+
+``spb_offload`` adds an AXI4 manager with 128-bit data and 40-bit addresses. Reads use
+ID 0 and writes use ID 0. Bursts are INCR with AxSIZE = 4 (16 bytes), at most 16 beats,
+and never cross a 4 KB boundary.
+
+=================  =====  =====  ==============================================
+Port               Dir    Width  Description
+=================  =====  =====  ==============================================
+axi_awid           out    4      Write ID (0)
+axi_awaddr         out    40     Write address
+axi_awlen          out    8      Burst length minus one
+axi_awsize         out    3      Beat size (4)
+axi_awburst        out    2      Burst type (INCR)
+axi_awcache        out    4      Cache attributes (0011)
+axi_awprot         out    3      Protection (000)
+axi_awvalid        out    1      Write address valid
+axi_awready        in     1      Write address ready
+axi_wdata          out    128    Write data
+axi_wstrb          out    16     Write strobes
+axi_wlast          out    1      Last write beat
+axi_wvalid         out    1      Write data valid
+axi_wready         in     1      Write data ready
+axi_bid            in     4      Response ID
+axi_bresp          in     2      Write response
+axi_bvalid         in     1      Write response valid
+axi_bready         out    1      Write response ready
+axi_arid           out    4      Read ID (0)
+axi_araddr         out    40     Read address
+axi_arlen          out    8      Burst length minus one
+axi_arsize         out    3      Beat size (4)
+axi_arburst        out    2      Burst type (INCR)
+axi_arcache        out    4      Cache attributes (0011)
+axi_arprot         out    3      Protection (000)
+axi_arvalid        out    1      Read address valid
+axi_arready        in     1      Read address ready
+axi_rid            in     4      Read ID
+axi_rdata          in     128    Read data
+axi_rresp          in     2      Read response
+axi_rlast          in     1      Last read beat
+axi_rvalid         in     1      Read data valid
+axi_rready         out    1      Read data ready
+=================  =====  =====  ==============================================
+
+1.3 Inline ports
+----------------
+
+``spb_inline`` adds an AXI4-Stream subordinate for bursts and an AXI4-Stream manager for
+output packets.
+
+=================  =====  =====  ==============================================
+Port               Dir    Width  Description
+=================  =====  =====  ==============================================
+axis_in_tdata      in     64     Eight bit LLRs, LLR 0 in bits 7:0
+axis_in_tuser      in     48     Burst header, sampled on the first beat
+axis_in_tlast      in     1      Last beat of the burst
+axis_in_tvalid     in     1      Beat valid
+axis_in_tready     out    1      Beat ready
+axis_out_tdata     out    64     Output packet data
+axis_out_tlast     out    1      Last beat of the packet
+axis_out_tvalid    out    1      Beat valid
+axis_out_tready    in     1      Beat ready
+=================  =====  =====  ==============================================
+
+2. Profiles
+===========
+
+A profile describes one code and its decoder settings. Eight slots each hold two
+physical copies of a profile: the active copy, which new jobs use, and the shadow copy,
+which software loads. A copy consists of a header and an edge table.
+
+2.1 Header
+----------
+
+The header fields and their legal ranges are listed below. A value outside its range
+makes the profile bad at validation (Section 2.5).
+
+============  =====  ================================================================
+Field         Bits   Range and meaning
+============  =====  ================================================================
+m             4      Field order, 6 (GF(64)) or 8 (GF(256))
+poly          9      Primitive polynomial, bit i is the coefficient of x^i, degree m
+n             10     N, symbols per codeword, 1 to 682, N.m at most 4,096
+mrows         10     M, rows, 1 to 512, M < N
+nm            6      n_m, message entries, 8 to 32
+budget        7      Step budget B, n_m to 2.n_m
+offset        7      Compensation offset, 0 to 127
+iter_limit    6      Iteration limit, 1 to 63
+punct[0..3]   10     P(RV), punctured parity columns for RV 0 to 3, 0 to M - 1
+edges         12     E, edges in the table, 1 to 2,728
+encodable     1      1 when encode jobs may use the profile
+============  =====  ================================================================
+
+K = N - M is the number of information symbols. Columns 0 to K - 1 are information
+columns and columns K to N - 1 are parity columns, numbered in puncturing order. A
+transmission for redundancy version RV omits parity columns K to K + P(RV) - 1.
+
+2.2 Edge table
+--------------
+
+The edge table holds E entries of 32 bits in decoding order: layers in order, the rows
+of a layer in order, and the edges of a row in any order. Software writes bits 19:0.
+Bits 31:20 are derived at validation, and software writes them as zero (they are
+ignored on write).
+
+=======  ===========  ===============================================================
+Bits     Field        Meaning
+=======  ===========  ===============================================================
+9:0      col          Column index, 0 to N - 1
+17:10    coef         Coefficient, 1 to q - 1
+18       row_last     Set on the last edge of a row
+19       layer_last   Set on the last edge of the last row of a layer
+31:20    link         Next edge of the same column, cyclic (derived)
+=======  ===========  ===============================================================
+
+A layer holds one to eight rows, and no column may appear twice in one layer. A row has
+2 to 12 edges, and a column 1 to 4 edges. The last edge of the table must have both flags
+set. The number of rows (row_last flags) must equal M, and the number of layers may not
+exceed 512.
+
+Validation also derives, for each copy, the weight of every column and, for every layer l
+and distance d from 1 to 4, whether layer l shares a column with layer l - d counted
+cyclically across the iteration boundary (layer l - d + L when l < d, with L layers). A
+layer always shares its columns with itself at a distance that is a multiple of L. These
+hazard masks tell the scheduler which earlier layers a layer must wait for. Column
+weights and masks are not visible to software.
+
+2.3 Encodability
+----------------
+
+When the encodable flag is set, validation also checks that every row has a unique
+largest parity column (its pivot) and that every parity column is the pivot of exactly
+one row. Encode jobs on a profile whose encodable flag is clear complete as bad profile
+with cause NOT_ENCODABLE. Decode jobs do not depend on the flag.
+
+2.4 Loading, validation and commit
+----------------------------------
+
+A slot is reconfigured in three steps.
+
+1. Software writes the shadow header registers and the shadow edge table through the
+   EDGE_PTR and EDGE_DATA registers of the slot. Every write marks the shadow DIRTY.
+2. Software writes VALIDATE to the slot's CMD register. The shadow becomes VALIDATING,
+   the profile manager checks it, fills in the derived fields and leaves it GOOD or BAD
+   with a cause. The slot's bit in VALIDATE_DONE is then set, with the VALIDATE_DONE
+   interrupt cause.
+3. Software writes COMMIT. In the cycle in which this APB write completes, the shadow
+   becomes the active copy, takes a new commit generation, and the old active copy
+   becomes the shadow. A BAD shadow can be committed: jobs on it then complete with
+   status BAD_PROFILE.
+
+A commit takes effect at the next accepted job. A job accepted in the same cycle as the
+commit's APB completion uses the old copy. A job never changes copy after acceptance.
+
+Writes, VALIDATE and COMMIT are refused with PSLVERR, and change nothing, in these cases:
+
+===============================================  =========================================
+Request                                          Refused when
+===============================================  =========================================
+Header write, EDGE_DATA write                    shadow referenced or VALIDATING
+EDGE_DATA read                                   shadow referenced or VALIDATING
+VALIDATE                                         shadow referenced or VALIDATING
+COMMIT                                           shadow referenced, VALIDATING or DIRTY
+===============================================  =========================================
+
+A copy is referenced while its reference count is not zero. The count is incremented
+when a job is accepted on the copy and decremented when the job's last read of the copy
+is done, at the end of decoding or encoding. A completion that is still queued holds no
+reference. When the shadow's count returns to zero, or a validation ends, the shadow is
+writable again: the slot's SHADOW_FREE bit is set and the SHADOW_FREE interrupt cause is
+raised. A shadow whose count is already zero when a commit leaves it behind also sets
+SHADOW_FREE.
+
+After reset both copies of every slot are DIRTY and no slot is committed. A job on a slot
+that has never been committed completes as BAD_PROFILE with cause NOT_COMMITTED.
+
+2.5 Validation rules
+--------------------
+
+Validation checks the rules below in this order, and a bad profile reports the first
+rule that fails as its cause (SLOT_STATUS). The cause codes are listed in Section 6.
+
+===  ==============  ====================================================================
+No   Cause           Rule
+===  ==============  ====================================================================
+1    FIELD           m is 6 or 8
+2    POLY            poly has degree m and x has order q - 1 modulo poly
+3    LENGTH          1 <= N <= 682 and N.m <= 4,096
+4    HEADER          1 <= M < N, M <= 512, 8 <= n_m <= 32, n_m <= B <= 2.n_m,
+                     1 <= iter_limit <= 63, every P(RV) <= M - 1
+5    EDGE_COUNT      1 <= E <= 2,728
+6    COL_INDEX       every col < N
+7    COEF            every coef is non-zero and below q
+8    ROW_WEIGHT      every row has 2 to 12 edges
+9    ROW_COUNT       the table holds exactly M rows and its last edge ends a row
+10   LAYER           every layer holds 1 to 8 rows, the last edge ends a layer, a
+                     layer_last flag sits only on a row_last edge, at most 512 layers
+11   SHARED_COL      no column appears twice in one layer
+12   COL_WEIGHT      every column has 1 to 4 edges
+13   PIVOT           encodable profiles only: unique pivots (Section 2.3)
+===  ==============  ====================================================================
+
+3. Registers
+============
+
+All registers are 32 bits wide at word-aligned byte addresses. Reserved bits read as
+zero and ignore writes. Byte strobes are ignored: every write writes the whole register.
+An access to an unmapped address completes with PSLVERR, reads returning zero. PREADY is
+low while reset is asserted and until the synchronized reset ends. Accesses complete
+with no wait state, except EDGE_DATA accesses, which wait for the edge-table RAM (up to
+four cycles).
+
+3.1 Global registers
+--------------------
+
+The global registers are listed below.
+
+======  ==============  ======  ===========  =========================================
+Offset  Name            Access  Reset        Description
+======  ==============  ======  ===========  =========================================
+0x000   ID              RO      0x53504231   Block identifier
+0x004   VERSION         RO      see below    [15:0] version 0x0100, [16] 1 in Offload
+0x008   CTRL            RW      0            [0] ENABLE: accept new jobs
+0x00C   STATUS          RO      0            [0] IDLE, [15:8] jobs in flight
+0x010   IRQ_STATUS      W1C     0            Interrupt causes (Section 3.4)
+0x014   IRQ_ENABLE      RW      0            Enable per cause
+0x018   SHADOW_FREE     W1C     0            [7:0] one bit per slot
+0x01C   VALIDATE_DONE   W1C     0            [7:0] one bit per slot
+0x020   ABORT           WO      -            Software abort (Section 5.4)
+0x024   ACCEPTED        RO      0            Jobs accepted since reset
+0x028   COMPLETED       RO      0            Jobs completed since reset
+0x02C   ERROR_INFO      RO      0            Last AXI error: [1:0] ring, [2] write,
+                                             [3] descriptor fetch, [4] completion write
+======  ==============  ======  ===========  =========================================
+
+STATUS.IDLE is set when no job is in flight and no validation runs. Clearing
+CTRL.ENABLE stops acceptance only: jobs already accepted complete.
+
+3.2 Slot registers
+------------------
+
+Slot s (0 to 7) has its registers at 0x100 + 0x40.s. Header registers read and write the
+shadow copy.
+
+======  ===========  ======  =====  =====================================================
+Offset  Name         Access  Reset  Description
+======  ===========  ======  =====  =====================================================
+0x00    CMD          WO      -      [1:0] 1 VALIDATE, 2 COMMIT; other values PSLVERR
+0x04    STATUS       RO      0      see below
+0x08    REFCNT       RO      0      [7:0] active copy count, [15:8] shadow copy count
+0x0C    FIELD        RW      0      [3:0] m, [24:16] poly
+0x10    SIZE         RW      0      [9:0] N, [25:16] M
+0x14    DECODE       RW      0      [5:0] n_m, [14:8] budget, [22:16] offset,
+                                    [29:24] iter_limit
+0x18    PUNCT01      RW      0      [9:0] P(0), [25:16] P(1)
+0x1C    PUNCT23      RW      0      [9:0] P(2), [25:16] P(3)
+0x20    EDGES        RW      0      [11:0] E, [16] encodable
+0x24    EDGE_PTR     RW      0      [11:0] index of the next EDGE_DATA access
+0x28    EDGE_DATA    RW      -      Edge entry at EDGE_PTR; EDGE_PTR then increments
+0x2C    LAYERS       RO      0      [9:0] layers of the shadow after validation
+======  ===========  ======  =====  =====================================================
+
+SLOT_STATUS fields:
+
+=======  ==================  ==================================================
+Bits     Field               Meaning
+=======  ==================  ==================================================
+7:0      active_gen          Commit generation of the active copy
+8        active_committed    The slot has been committed since reset
+9        active_bad          The active copy failed validation
+13:10    active_cause        Cause of a bad active copy (Section 6)
+14       shadow_writable     Shadow not referenced and not VALIDATING
+17:16    shadow_state        0 DIRTY, 1 VALIDATING, 2 GOOD, 3 BAD
+21:18    shadow_cause        Cause of a BAD shadow
+22       active_copy         Physical copy that is active
+=======  ==================  ==================================================
+
+Each slot keeps a generation counter that increments by one, modulo 256, at every
+commit. Completions report the generation of their job's copy. An EDGE_DATA access with
+EDGE_PTR at or above 2,728 completes with PSLVERR and does not increment. A header or
+edge write to a shadow in state GOOD or BAD returns it to DIRTY.
+
+3.3 Ring registers (Offload)
+----------------------------
+
+Ring r (0 to 3) has its registers at 0x400 + 0x40.r. In the Inline build these
+addresses are unmapped.
+
+======  ===========  ======  =====  =====================================================
+Offset  Name         Access  Reset  Description
+======  ===========  ======  =====  =====================================================
+0x00    SQ_BASE_LO   RW      0      Submission ring base [31:5] (32-byte aligned)
+0x04    SQ_BASE_HI   RW      0      [7:0] base [39:32]
+0x08    SQ_SIZE      RW      0      [3:0] log2 of entries, 1 to 12
+0x0C    SQ_TAIL      RW      0      Producer index, written by software
+0x10    SQ_HEAD      RO      0      Consumer index, next descriptor to fetch
+0x14    CQ_BASE_LO   RW      0      Completion ring base [31:4] (16-byte aligned)
+0x18    CQ_BASE_HI   RW      0      [7:0] base [39:32]
+0x1C    CQ_SIZE      RW      0      [3:0] log2 of entries, 1 to 12
+0x20    CQ_HEAD      RW      0      Consumer index, written by software
+0x24    CQ_TAIL      RO      0      Producer index, next record to write
+0x28    CTRL         RW      0      [0] ENABLE, [2:1] priority (3 highest)
+0x2C    STATUS       RW1C    0      [0] DESC_ERROR, [1] CPL_ERROR, [2] stopped (RO),
+                                    [15:8] held completions (RO)
+======  ===========  ======  =====  =====================================================
+
+Indices count entries modulo the ring size. The submission ring is empty when
+SQ_HEAD = SQ_TAIL, and the completion ring is full when CQ_TAIL + 1 = CQ_HEAD. Base,
+size and index registers of an enabled ring are read-only (writes complete with
+PSLVERR), except SQ_TAIL and CQ_HEAD. Enabling a ring does not change its indices.
+
+3.4 Interrupt
+-------------
+
+irq is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Each cause is set by its
+event and cleared by writing one to it. A cause whose event happens in the same cycle as
+its clear stays set.
+
+===  ==============  ============================================================
+Bit  Cause           Event
+===  ==============  ============================================================
+0    COMPLETION      A completion record was written (Offload) or an output packet
+                     ended (Inline)
+1    SHADOW_FREE     A slot's shadow became writable (SHADOW_FREE register)
+2    VALIDATE_DONE   A validation ended (VALIDATE_DONE register)
+3    DESC_ERROR      A descriptor fetch got an error response (Offload)
+4    CPL_ERROR       A completion write got an error response (Offload)
+5    BURST_ERROR     A burst length disagreed with its header (Inline)
+6    DATA_ERROR      A job's data transfer got an error response (Offload)
+===  ==============  ============================================================
+
+4. Offload Jobs
+===============
+
+4.1 Descriptor
+--------------
+
+A submission ring entry is a 32-byte descriptor, little-endian.
+
+=====  ======  ===============  ======================================================
+Word   Bits    Field            Meaning
+=====  ======  ===============  ======================================================
+0      0       op               0 decode, 1 encode
+0      3:1     slot             Profile slot
+0      5:4     rv               Redundancy version
+0      9:6     harq             HARQ process (decode)
+0      10      new_data         1: replace the HARQ buffer, 0: combine (decode)
+0      31:16   tag              Returned in the completion
+1      31:0    in_addr[31:0]    LLR buffer (decode) or info buffer (encode), any byte
+2      7:0     in_addr[39:32]
+3      15:0    length           Bytes of the input buffer
+4      31:0    out_addr[31:0]   Output buffer, 16-byte aligned
+5      7:0     out_addr[39:32]
+6      31:0    harq_addr[31:0]  HARQ buffer of N.m bytes, 16-byte aligned (decode)
+7      7:0     harq_addr[39:32]
+=====  ======  ===============  ======================================================
+
+A decode job's input holds (N - P(RV)).m LLRs, one signed byte each, in transmitted
+order. An encode job's input holds K.m information bits packed from bit 0 of byte 0. A
+length that differs from the profile's value completes the job as ABORTED with cause
+LENGTH. Decode output is K.m information bits packed the same way. Encode output is the
+(N - P(RV)).m transmitted bits packed the same way. Output and HARQ writes always cover
+whole 16-byte beats, and bytes beyond the data are written as zero.
+
+4.2 Completion record
+---------------------
+
+A completion ring entry is a 16-byte record, little-endian.
+
+=====  ======  ===============  ======================================================
+Word   Bits    Field            Meaning
+=====  ======  ===============  ======================================================
+0      15:0    tag              From the descriptor
+0      17:16   status           Section 6
+0      23:18   iters            Iteration count (0 for aborted and bad profile jobs)
+0      31:24   gen              Commit generation of the job's copy
+1      3:0     cause            Section 6
+1      4       harq_erased      The job combined with an erased buffer
+1      5       op               From the descriptor
+1      8:6     slot             From the descriptor
+2      15:0    seq              Acceptance sequence number, modulo 65,536
+3      0       phase            Inverts each time CQ_TAIL wraps to 0, starts at 1
+=====  ======  ===============  ======================================================
+
+A record is written only after every data write of its job has its response. Records of
+one ring are written in the order in which the ring's jobs were accepted. Each ring holds
+up to 16 jobs between acceptance and the write of their record, and fetches no further
+descriptor while 16 are held, so a full or stopped completion ring holds back only its
+own ring.
+
+4.3 Arbitration
+---------------
+
+A descriptor is fetched from the enabled, non-empty, non-stopped ring with the highest
+priority that has room for another job. Rings of equal priority are served round robin,
+one descriptor at a time.
+
+4.4 Errors
+----------
+
+An error response (SLVERR or DECERR) on a descriptor fetch stops the ring's fetching,
+sets its DESC_ERROR bit and the DESC_ERROR cause; the ring's accepted jobs still
+complete. An error response on a job's data read or write ends the job as ABORTED with
+cause AXI_READ or AXI_WRITE. Every outstanding beat and response is still accepted, and
+the next job then starts. An error response on a completion write keeps that record and
+every later record of the ring in its completion queue, sets CPL_ERROR and stops the
+ring. Software clears CPL_ERROR and DESC_ERROR by writing one to them, which restarts the
+ring. Held records are then written in order, each exactly once.
+
+5. Inline Jobs
+==============
+
+5.1 Burst
+---------
+
+A burst is a sequence of beats on axis_in ending with TLAST. The header on TUSER of the
+first beat names the job.
+
+======  ===========  ===========================================================
+Bits    Field        Meaning
+======  ===========  ===========================================================
+15:0    tag          Returned in the output packet
+18:16   slot         Profile slot
+20:19   rv           Redundancy version
+24:21   harq         HARQ process
+25      new_data     1: replace the HARQ buffer, 0: combine
+38:26   llr_count    LLRs in the burst
+47:39   -            Reserved, zero
+======  ===========  ===========================================================
+
+The burst holds ceil(llr_count / 8) beats. The LLRs of a partial last beat are taken from
+its low bytes, and the other bytes are ignored. The job is accepted when its header beat
+is accepted. A burst whose TLAST comes on another beat than the header announces, or
+whose llr_count differs from (N - P(RV)).m for the slot's active copy, completes as
+ABORTED with cause LENGTH, and the rest of the burst up to TLAST is accepted and dropped.
+The BURST_ERROR interrupt cause is raised.
+
+5.2 Output packet
+-----------------
+
+Every accepted job produces exactly one packet on axis_out, in acceptance order. Beat 0 is
+a header. Converged and failed jobs follow it with ceil(K.m / 64) beats of information
+bits, bit b in beat 1 + b / 64 at position b mod 64. TLAST marks the last beat.
+
+======  ===========  ===========================================================
+Bits    Field        Meaning
+======  ===========  ===========================================================
+15:0    tag          From the burst header
+17:16   status       Section 6
+23:18   iters        Iteration count
+31:24   gen          Commit generation of the job's copy
+35:32   cause        Section 6
+36      harq_erased  The job combined with an erased buffer
+39:37   slot         From the burst header
+52:40   info_bits    K.m for converged and failed jobs, 0 otherwise
+63:53   -            Zero
+======  ===========  ===========================================================
+
+axis_out holds its data under TREADY backpressure. A job does not release its decoder
+resources until its packet is accepted, so backpressure eventually stops axis_in.
+
+5.3 HARQ processes
+------------------
+
+Each of the 16 processes has an on-chip buffer of 4,096 LLRs, together with the slot and
+generation of the copy that wrote it and a valid flag. A new-data job replaces the
+buffer. A retransmission whose slot and generation match a valid buffer combines with
+it. Otherwise it combines with an erased buffer and reports harq_erased. The same rules
+apply to the Offload HARQ buffers in system memory, whose identity and validity the block
+keeps for each process.
+
+A process is locked from a job's first access to its buffer until the combined buffer
+has been written back and read by the symbol former, or has been invalidated. The next
+job on the process waits for the lock and checks identity and validity when it gets it.
+Jobs of the two builds pass through the core in acceptance order, so a job waiting for a
+lock also holds back the jobs after it.
+
+5.4 Abort
+---------
+
+In Offload, a write to ABORT with [31] set aborts the job of ring [17:16] with tag [15:0]
+that was accepted first and has not completed. In Inline, a write with [31] set aborts
+the oldest job that has not completed. A write that matches no job does nothing. The
+aborted job is squashed at any stage, its outstanding transfers drain, and it completes
+as ABORTED with cause SW_ABORT and iteration count 0. Its HARQ buffer is touched only
+while the job holds the process lock: the buffer is invalidated if the job's write-back
+had begun, and the lock is released in every case. An abort that arrives after the job's
+final status is fixed (its completion record or packet is under way) does nothing.
+
+6. Statuses and Causes
+======================
+
+Each job completes exactly once with one of these statuses.
+
+=====  ============  ================================================================
+Code   Status        Meaning
+=====  ============  ================================================================
+0      CONVERGED     Every row satisfied (decode), or codeword produced (encode)
+1      FAILED        Iteration limit reached without convergence
+2      ABORTED       Software abort, length mismatch or AXI error
+3      BAD_PROFILE   The slot's active copy is bad, uncommitted or not encodable
+=====  ============  ================================================================
+
+The job cause codes are listed below.
+
+=====  ===============  ============================================================
+Code   Cause            Meaning
+=====  ===============  ============================================================
+0      NONE             Converged or failed
+1      PROFILE_BAD      Active copy failed validation
+2      NOT_COMMITTED    Slot never committed since reset
+3      LENGTH           Input length disagrees with the profile or the header
+4      SW_ABORT         Aborted by software
+5      AXI_READ         Error response on a data read
+6      AXI_WRITE        Error response on a data write
+7      NOT_ENCODABLE    Encode job on a profile without the encodable flag
+=====  ===============  ============================================================
+
+The profile cause codes (SLOT_STATUS) are: 0 OK, 1 FIELD, 2 POLY, 3 LENGTH, 4 HEADER,
+5 EDGE_COUNT, 6 COL_INDEX, 7 COEF, 8 ROW_WEIGHT, 9 ROW_COUNT, 10 LAYER, 11 SHARED_COL,
+12 COL_WEIGHT, 13 PIVOT.
+
+7. Reset
+========
+
+The block has one clock domain and one reset. rst_n is asserted asynchronously and
+deasserted through a synchronizer, so the logic leaves reset on the second rising edge of
+clk after rst_n rises. While rst_n is low and until then, no port accepts a transfer:
+apb_pready, axis_in_tready, axi_arvalid, axi_awvalid, axi_wvalid, axi_rready,
+axi_bready and axis_out_tvalid are low, and irq is low. The first APB access, burst
+beat or AXI response is accepted in the first cycle after the synchronized reset ends.
+
+Reset clears every register, ring index, reference count, lock and queue. RAM contents
+are not reset, so after reset every profile copy is DIRTY and uncommitted, every HARQ
+buffer is invalid, and every ring is disabled. A reset during traffic loses the jobs in
+flight without completions, and AXI transfers already issued are abandoned, so the
+system must reset the interconnect with the block.
+
+8. Ordering of Simultaneous Requests
+====================================
+
+The outcome of every pair of requests that can meet on one resource is listed below.
+
+===========================================  =============================================
+Requests in one cycle or overlapping         Outcome
+===========================================  =============================================
+COMMIT completes and a job is accepted on    The job takes the old copy
+the slot
+Job accepted and job released on one copy    The count is unchanged
+Shadow count reaches zero and a write,       The write, VALIDATE or COMMIT is refused if
+VALIDATE or COMMIT to it                     its APB transfer completes before the count
+                                             is zero, and accepted from the next cycle
+APB access to a slot during its validation   Header reads, STATUS and REFCNT complete;
+                                             writes, EDGE_DATA and VALIDATE or COMMIT
+                                             are refused
+COMMIT on another slot during a validation   Independent, both proceed
+Validation of two slots                      Validations are serialized in request order;
+                                             the second stays VALIDATING until it runs
+Abort and the job's completion               If the completion's status is fixed first,
+                                             the abort does nothing; otherwise the job
+                                             completes ABORTED
+Two jobs on one HARQ process                 The later job waits for the lock and then
+                                             combines with the earlier job's result
+Abort of a job that holds a HARQ lock and a  The waiting job gets the lock after the drain
+job waiting for it                           and combines with an erased buffer if the
+                                             write-back had begun
+IRQ cause event and W1C clear of it          The cause stays set
+SQ_TAIL write and descriptor fetch           The fetch uses the value before the write
+CQ_HEAD write and record write               The record write uses the value before
+Completion write error on one ring           Other rings continue
+===========================================  =============================================

@@ -1,0 +1,177 @@
+=========================================
+Sprayberry-NBLDPC Microarchitecture
+=========================================
+
+The block runs on one clock. Every unit boundary is a valid/ready handshake, and whole
+messages (``spb_msg_t``, 32 entries of symbol and cost plus the compensation value) cross
+between decoder engines in one cycle. Unused entries above n_m are don't-care. The
+package ``spb_pkg`` holds every size, field and type named here.
+
+1. Units
+========
+
+The units of the two builds are listed below.
+
+====  =====================================  ===========  =======================================
+No    Modules                                Builds       Function
+====  =====================================  ===========  =======================================
+1     spb_regs, spb_profile_mgr              both         APB4 registers, slots, validation,
+                                                          derived tables, reference counts
+2     spb_ring_fe (Offload),                 per build    Job acceptance and completion order
+      spb_burst_fe (Inline), spb_retire
+3     spb_dma                                Offload      AXI4 manager
+4     spb_rate_rec, spb_harq                 both         Depuncturing, HARQ combining
+5     spb_sym_former                         both         Channel messages, GF tables of a frame
+6     spb_gf_perm, spb_gf_mul                both         Multiply and divide entry symbols
+7     spb_cn_array, spb_fb_unit, spb_ecn     both         Check node array
+8     spb_vn_unit, spb_vn_engine             both         Variable node steps
+9     spb_layer_sched, spb_msg_mem           both         Layered schedule, message memory
+10    spb_decision, spb_syndrome, spb_output both         Decisions, row results, packing
+11    spb_encoder                            Offload      Encoder
+====  =====================================  ===========  =======================================
+
+``spb_dec_core`` holds units 5 to 10. ``spb_ram`` wraps every RAM and ``spb_rst_sync``
+the reset synchronizer.
+
+2. Decoder Core
+===============
+
+2.1 Frames
+----------
+
+Up to four frames are in the core at once, each with a frame identifier (0 to 3): one
+staging in the former, two decoding, and one whose output is being read. A frame holds
+the job record, the header of its profile copy, its message pages and its decision
+buffer.
+
+The message memory has 8 banks of 1,024 words of 256 bits, 8,192 words in all, in 32
+pages of 256 words. Word address bits 2:0 select the bank. A frame needs (N + E).w words,
+with w = 1 for n_m up to 16 and w = 2 above, rounded up to whole pages. Pages are handed
+out in job order from a cyclic pointer and freed in job order, so a frame's pages are
+consecutive modulo 32. Its channel message of column v starts at word v.w and the C2V
+message of edge e at word (N + e).w, both relative to the frame's first page. Word 0 of
+a message holds entries 0 to 15 and the compensation value, word 1 entries 16 to 31.
+
+================  =============  =======================================
+Bits of a word    Word 0         Word 1
+================  =============  =======================================
+239:0             entries 0-15   entries 16-31, entry k at 15.(k-16)
+246:240           compensation   compensation (copy)
+255:247           zero           zero
+================  =============  =======================================
+
+Entry k of word 0 occupies bits 15.k + 14 to 15.k, symbol in the upper 8 bits.
+
+The largest frame, GF(64) with N = 682, E = 2,728 and n_m = 32, takes 27 pages. The test
+code takes 3 pages, so many of its frames fit.
+
+2.2 Staging
+-----------
+
+When a job reaches the core, the scheduler allocates its pages (waiting while too few
+are free) and a frame identifier, and starts the former. The former builds the log and
+antilog tables of the frame's polynomial in q - 1 cycles, writes the inverse table of
+the frame, and then turns the combined LLR stream into channel messages at eight symbols
+in parallel, one symbol per lane every n_m + 1 cycles. It writes each channel message to
+the message memory and entry 0's symbol to the frame's decision buffer as the initial
+decision. A staged frame enters a decoding slot as soon as one is free.
+
+2.3 Layer pipeline
+------------------
+
+For every layer the scheduler fetches the layer's edge words, assigns row i of the layer
+to lane i, and issues each edge of a row with an ``spb_edge_tag_t`` that carries the
+frame, layer, iteration, lane, position in the row, edge index, column, coefficient and
+coefficient inverse. Per edge it reads the channel message of the column and the C2V
+messages of the siblings that exist (Decoding Algorithm, Section 4.1), walking the links
+in the edge table.
+
+Each lane has the following stages:
+
+1. VN unit: U(c, v) from the channel message and up to three sibling messages.
+2. GF permutation: symbols of U multiplied by h(c, v). U itself waits in the lane's
+   decision queue.
+3. FB unit: a row of degree dc in, dc C2V messages out (check domain), in edge order.
+4. GF permutation: symbols divided by h(c, v).
+5. Decision: the decision symbol from U and the new C2V message, the C2V write to the
+   message memory, and the row syndrome.
+
+Row results and decisions are held per layer and applied in layer order when the layer
+retires (Section 2.4).
+
+2.4 Hazards and retirement
+--------------------------
+
+Layers of one frame are numbered by a global sequence g = iteration.L + layer. Layer g
+issues only when every layer up to g - 5 of its frame has retired and every layer g - d
+(d = 1 to 4) named in its hazard mask has finished its C2V writes. A layer retires in
+order once all its rows are done. At retirement its decisions are compared with the
+frame's decision buffer and written into it, and its row results update the frame's
+consecutive-row counter. A layer issued after the converging layer is squashed: its C2V
+writes are dropped (they are held until the layer is known not to be squashed), and its
+decisions and row results are discarded.
+
+2.5 Engine interfaces
+---------------------
+
+The leaf engines have these interfaces. All are valid/ready handshakes, with ``cfg`` an
+``spb_engine_cfg_t``.
+
+==============  ====================================================  =======================================
+Module          Input                                                 Output
+==============  ====================================================  =======================================
+spb_ecn         a, b (spb_msg_t), cfg, tag                            msg, tag (acceptance order)
+spb_fb_unit     one V2C message per cycle: msg, cfg, edge tag;        one C2V message per cycle: msg, edge
+                tag.pos_last ends the row                             tag, in edge order of the row
+spb_cn_array    eight FB unit inputs                                  eight FB unit outputs
+spb_vn_engine   a, b (spb_msg_t), cfg, tag                            msg, tag (acceptance order)
+spb_vn_unit     channel message, three sibling messages, sibling      U (spb_msg_t), edge tag
+                count 0 to 3, cfg, edge tag
+spb_gf_perm     msg, coefficient, multiply or divide, gf256, poly     msg
+spb_decision    U, C2V (column domain), cfg, edge tag                 decision symbol, edge tag
+spb_syndrome    decision, coefficient, edge tag, poly                 row result: satisfied, lane, layer
+==============  ====================================================  =======================================
+
+Each check engine holds two sorter contexts that take alternate steps, so an engine
+accepts a step every n_m cycles for any budget up to 2.n_m. A VN engine takes two
+candidates per cycle and completes a step within n_m cycles.
+
+3. Profile Manager
+==================
+
+Each copy's edge table is one RAM of 384 words of 256 bits, eight entries per word
+(edge e in word e / 8, bits 32.(e mod 8) + 31 to 32.(e mod 8)). Words 344 to 349 hold the
+derived column weights (two bits per column, weight minus one, 128 columns per word) and
+words 352 to 359 the hazard masks (four bits per layer, bit d - 1 for distance d, 64
+layers per word). The header and state of each copy are held in registers.
+
+The profile manager offers:
+
+* an acceptance port: a job names a slot and is accepted in the cycle of the handshake,
+  which returns the active copy, its generation, header and state and increments the
+  copy's count,
+* release ports, each decrementing one copy's count per cycle,
+* edge-table read ports for the scheduler and the encoder: a request names a copy and a
+  word address and returns the word two cycles after the handshake, in order.
+
+Acceptance and COMMIT are evaluated in one always block, so the serialization of
+Section 2.4 of the interface specification holds by construction.
+
+4. Memories
+===========
+
+Every RAM is an ``spb_ram`` instance: one port, no write mask, registered read data one
+cycle after the request. Arrays above 4,096 bits correspond to ASAP7 fakeram macros.
+
+=====================  ==========================================  ===========================
+Memory                 Organization                                Macros
+=====================  ==========================================  ===========================
+Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7_256x256
+Profile edge tables    16 copies x 384 words x 256 bits            16 x (256x256 + 2 x 64x256)
+Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
+=====================  ==========================================  ===========================
+
+The message memory is larger than the first estimate of about 1.3 Mbit because the
+largest frame within the profile limits (GF(64), N = 682, column weight 4, n_m = 32)
+needs 6,820 words on its own, and a frame of the test code must still be able to stage
+beside two large frames of 4,092 and 3,072 words.
