@@ -150,10 +150,23 @@ with cost A[i].cost + B[p].cost.
 5. Steps 2 to 4 repeat until the output holds n_m entries or the number of pops reaches
    the step budget B (n_m to 2.n_m). Dropped pops count towards the budget.
 
-The compensation value is sat(h + offset), where h is the cost at the head of the list
-after the last push. When the budget runs out with fewer than n_m outputs, the remaining
-entries are filled in order with the lowest symbols (0 to q - 1) that are not yet in the
-output, each with the compensation value as its cost.
+The compensation value bounds the cost of every symbol that the output does not list.
+Such a symbol is either a matrix candidate not yet popped, at least h (the cost at the
+head of the list when the loop ends), or a pair that uses an unlisted symbol of an
+input, at least A[0].cost + B.comp or A.comp + B[0].cost. With c_last the unsaturated cost
+of the last entry that a pop appended to the output,
+
+    x    = min(h, A[0].cost + B.comp, A.comp + B[0].cost)
+    comp = sat(max(x, c_last) + offset)
+
+All sums are 8-bit. The input compensation terms matter when an input is nearly
+uninformative, such as the message of a punctured symbol: without them the output would
+claim that every unlisted symbol is far less likely than the listed ones.
+
+When the budget runs out with fewer than n_m outputs, the remaining entries are filled in
+order with the lowest symbols (0 to q - 1) that are not yet in the output, each with the
+compensation value as its cost. The first pop always appends an entry, so c_last is
+defined.
 
 The list never empties, because the budget of at most 2.n_m pops is smaller than the
 n_m x n_m candidates. The first pop of two messages with entry 0 at cost 0 has cost 0,

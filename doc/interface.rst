@@ -181,7 +181,8 @@ with cause NOT_ENCODABLE. Decode jobs do not depend on the flag.
 A slot is reconfigured in three steps.
 
 1. Software writes the shadow header registers and the shadow edge table through the
-   EDGE_PTR and EDGE_DATA registers of the slot. Every write marks the shadow DIRTY.
+   EDGE_PTR and EDGE_DATA registers of the slot. Every header or EDGE_DATA write marks
+   the shadow DIRTY. EDGE_PTR writes are never refused and change no state.
 2. Software writes VALIDATE to the slot's CMD register. The shadow becomes VALIDATING,
    the profile manager checks it, fills in the derived fields and leaves it GOOD or BAD
    with a cause. The slot's bit in VALIDATE_DONE is then set, with the VALIDATE_DONE
@@ -207,7 +208,9 @@ COMMIT                                           shadow referenced, VALIDATING o
 
 A copy is referenced while its reference count is not zero. The count is incremented
 when a job is accepted on the copy and decremented when the job's last read of the copy
-is done, at the end of decoding or encoding. A completion that is still queued holds no
+is done, at the end of decoding or encoding. Every accepted job takes a reference, also
+one that will complete as BAD_PROFILE, and such a job releases it when its result leaves
+the decoder core. A completion that is still queued holds no
 reference. When the shadow's count returns to zero, or a validation ends, the shadow is
 writable again: the slot's SHADOW_FREE bit is set and the SHADOW_FREE interrupt cause is
 raised. A shadow whose count is already zero when a commit leaves it behind also sets
@@ -288,7 +291,7 @@ shadow copy.
 Offset  Name         Access  Reset  Description
 ======  ===========  ======  =====  =====================================================
 0x00    CMD          WO      -      [1:0] 1 VALIDATE, 2 COMMIT; other values PSLVERR
-0x04    STATUS       RO      0      see below
+0x04    STATUS       RO      0x4000 see below
 0x08    REFCNT       RO      0      [7:0] active copy count, [15:8] shadow copy count
 0x0C    FIELD        RW      0      [3:0] m, [24:16] poly
 0x10    SIZE         RW      0      [9:0] N, [25:16] M
@@ -317,8 +320,12 @@ Bits     Field               Meaning
 22       active_copy         Physical copy that is active
 =======  ==================  ==================================================
 
-Each slot keeps a generation counter that increments by one, modulo 256, at every
-commit. Completions report the generation of their job's copy. An EDGE_DATA access with
+Each slot keeps a generation counter, 0 after reset, that increments by one, modulo
+256, at every commit, so the first commit gives generation 1. Completions report the
+generation of their job's copy, and jobs on a slot never committed report 0. LAYERS
+reads 0 unless the shadow is GOOD. shadow_cause and active_cause read 0 unless that copy
+is BAD. Writes to the read-only registers STATUS, REFCNT and LAYERS are ignored without
+PSLVERR, and CMD reads as 0. An EDGE_DATA access with
 EDGE_PTR at or above 2,728 completes with PSLVERR and does not increment. A header or
 edge write to a shadow in state GOOD or BAD returns it to DIRTY.
 
@@ -542,6 +549,12 @@ Code   Status        Meaning
 2      ABORTED       Software abort, length mismatch or AXI error
 3      BAD_PROFILE   The slot's active copy is bad, uncommitted or not encodable
 =====  ============  ================================================================
+
+A job's status is decided by the first of these checks that fails: the slot has been
+committed (NOT_COMMITTED), its active copy is good (PROFILE_BAD), an encode job's copy is
+encodable (NOT_ENCODABLE), the input length matches (LENGTH). Jobs that fail a check
+leave the HARQ process untouched. Encode jobs and jobs that are not decoded report an
+iteration count of 0, and only a decode retransmission can report harq_erased.
 
 The job cause codes are listed below.
 
