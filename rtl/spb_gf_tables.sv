@@ -1,0 +1,181 @@
+// =============================================================================
+// spb_gf_tables.sv : GF(2^m) log and antilog tables with inverse lookup
+// =============================================================================
+
+module spb_gf_tables
+  import spb_pkg::*;
+(
+  input  logic              clk,
+  input  logic              rst_n,
+
+  // Build request
+  input  logic              build_valid,
+  output logic              build_ready,
+  input  logic              build_gf256,
+  input  logic [POLY_W-1:0] build_poly,
+
+  // Inverse lookup
+  input  logic              lookup_valid,
+  output logic              lookup_ready,
+  input  logic [SYM_W-1:0]  lookup_sym,
+  output logic              lookup_rsp_valid,
+  input  logic              lookup_rsp_ready,
+  output logic [SYM_W-1:0]  lookup_rsp_sym,
+  output logic [SYM_W-1:0]  lookup_rsp_inv,
+
+  // Table state
+  output logic              tables_valid,
+  output logic              tables_gf256,
+  output logic              tables_primitive
+);
+
+  localparam int TABLE_DEPTH = 1 << SYM_W;
+  localparam int GF64_M      = 6;
+
+  localparam logic [SYM_W-1:0] ONE         = SYM_W'(1'b1);
+  localparam logic [SYM_W-1:0] ORDER_GF256 = SYM_W'(TABLE_DEPTH - 1);
+  localparam logic [SYM_W-1:0] ORDER_GF64  = SYM_W'((1 << GF64_M) - 1);
+
+  // ---------------------------------------------------------------------------
+  // Multiply-by-x walk
+  // ---------------------------------------------------------------------------
+  logic             building_q;
+  logic [SYM_W-1:1] poly_q;
+  logic             degree_ok_q;
+  logic             early_q;
+  logic [SYM_W-1:0] step_q;
+  logic [SYM_W-1:0] power_q;
+
+  logic [SYM_W-1:0] order;
+  logic             step_last;
+  logic [SYM_W-2:0] power_folded;
+  logic             power_top;
+  logic [SYM_W-1:0] power_next;
+  logic             degree_ok;
+  logic             build_fire;
+  logic             lookup_busy;
+
+  assign order     = tables_gf256 ? ORDER_GF256 : ORDER_GF64;
+  assign step_last = step_q == order - ONE;
+
+  // The x^0 term of a valid polynomial is 1, so it is not stored.
+  assign power_top    = tables_gf256 ? power_q[SYM_W-1] : power_q[GF64_M-1];
+  assign power_folded = power_q[SYM_W-2:0] ^ (power_top ? poly_q : '0);
+  assign power_next   = tables_gf256 ? {power_folded, power_top}
+                                     : {2'b00, power_folded[GF64_M-2:0], power_top};
+
+  assign degree_ok = build_gf256 ? (build_poly[8] && build_poly[0])
+                                 : (build_poly[8:7] == 2'b00 && build_poly[6] && build_poly[0]);
+
+  assign build_ready = !building_q && !lookup_busy;
+  assign build_fire  = build_valid && build_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      building_q       <= 1'b0;
+      tables_valid     <= 1'b0;
+      tables_gf256     <= 1'b0;
+      tables_primitive <= 1'b0;
+      early_q          <= 1'b0;
+      step_q           <= '0;
+    end else if (build_fire) begin
+      building_q   <= 1'b1;
+      tables_valid <= 1'b0;
+      tables_gf256 <= build_gf256;
+      early_q      <= 1'b0;
+      step_q       <= '0;
+    end else if (building_q) begin
+      step_q <= step_q + ONE;
+      if (!step_last && power_next == ONE) begin
+        early_q <= 1'b1;
+      end
+      if (step_last) begin
+        building_q       <= 1'b0;
+        tables_valid     <= 1'b1;
+        tables_primitive <= degree_ok_q && !early_q && power_next == ONE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_fire) begin
+      poly_q      <= build_poly[SYM_W-1:1];
+      degree_ok_q <= degree_ok;
+      power_q     <= ONE;
+    end else if (building_q) begin
+      power_q <= power_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup pipeline
+  // ---------------------------------------------------------------------------
+  // Both RAMs hold their read data while no read is issued, so the pipeline
+  // stalls on one enable.
+  logic             lookup_advance;
+  logic             lookup_fire;
+  logic             read_valid_q1;
+  logic [SYM_W-1:0] read_sym_q1;
+  logic             read_valid_q2;
+  logic [SYM_W-1:0] read_sym_q2;
+  logic [SYM_W-1:0] log_rdata;
+  logic [SYM_W-1:0] antilog_rdata;
+  logic [SYM_W-1:0] antilog_index;
+
+  assign lookup_advance = !lookup_rsp_valid || lookup_rsp_ready;
+  assign lookup_ready   = tables_valid && lookup_advance;
+  assign lookup_fire    = lookup_valid && lookup_ready;
+  assign lookup_busy    = read_valid_q1 || read_valid_q2;
+  assign antilog_index  = (log_rdata == '0) ? '0 : order - log_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q1    <= 1'b0;
+      read_valid_q2    <= 1'b0;
+      lookup_rsp_valid <= 1'b0;
+    end else if (lookup_advance) begin
+      read_valid_q1    <= lookup_fire;
+      read_valid_q2    <= read_valid_q1;
+      lookup_rsp_valid <= read_valid_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_advance) begin
+      read_sym_q1 <= lookup_sym;
+      read_sym_q2 <= read_sym_q1;
+      if (read_valid_q2) begin
+        lookup_rsp_sym <= read_sym_q2;
+        lookup_rsp_inv <= (read_sym_q2 == '0) ? '0 : antilog_rdata;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tables
+  // ---------------------------------------------------------------------------
+  spb_ram #(
+    .DEPTH (TABLE_DEPTH),
+    .WIDTH (SYM_W)
+  ) u_log_ram (
+    .clk   (clk),
+    .req   (building_q || lookup_fire),
+    .we    (building_q),
+    .addr  (building_q ? power_q : lookup_sym),
+    .wdata (step_q),
+    .rdata (log_rdata)
+  );
+
+  spb_ram #(
+    .DEPTH (TABLE_DEPTH),
+    .WIDTH (SYM_W)
+  ) u_antilog_ram (
+    .clk   (clk),
+    .req   (building_q || (lookup_advance && read_valid_q1)),
+    .we    (building_q),
+    .addr  (building_q ? step_q : antilog_index),
+    .wdata (power_q),
+    .rdata (antilog_rdata)
+  );
+
+endmodule
