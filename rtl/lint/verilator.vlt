@@ -18,3 +18,57 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_gf_mul.sv" -match "*'poly'*"
 // The engines take the whole engine configuration and read only the fields
 // their step needs (the VN engine never reads the field or the budget).
 lint_off -rule UNUSEDSIGNAL -file "*/spb_vn_engine.sv" -match "*'in_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_decision.sv" -match "*'in_cfg'*"
+
+// Row check
+// The row check reads only the row fields and the row end of the edge tag.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_syndrome.sv" -match "*'in_tag'*"
+
+// Check engine
+// The fill symbols of a check step always lie below n_m, so the check engine
+// never reads the field size.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_ecn.sv" -match "*'in_cfg'*"
+
+// Check node package
+// The package holds the types of the check engine and the forward-backward
+// unit, and each of them uses only its own.
+lint_off -rule UNUSEDPARAM -file "*/spb_cn_pkg.sv"
+
+// APB4 subordinate
+// Every write writes the whole register and protection is not checked, so the
+// byte strobes and PPROT are never read.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_regs.sv" -match "*'apb_pstrb'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_regs.sv" -match "*'apb_pprot'*"
+
+// Decoder core frame record
+// Every scheduler unit takes the whole frame record and reads only the fields
+// its own step needs. The job header also carries the puncturing and encoder
+// fields, which the decoder core never reads.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_edge_fetch.sv" -match "*'info_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_layer_issue.sv" -match "*'info_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_layer_retire.sv" -match "*'info_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_layer_sched.sv" -match "*info'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_frame_table.sv" -match "*'job_hdr'*"
+
+// Scheduler observation points
+// The obs_ signals are read only by the bound checker and the testbench.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_layer_sched.sv" -match "*'obs_*"
+
+// Encoder job record
+// The encoder takes the whole job record, profile header and derived values
+// and reads only what an encode job needs, none of the decoder settings, HARQ
+// fields or the layer count.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_encoder.sv" -match "*'job'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_encoder.sv" -match "*'job_hdr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_encoder.sv" -match "*'job_derived'*"
+
+// Encoder GF tables
+// Inverse answers come back in request order, so the echoed symbol is not
+// needed. Profiles reach the encoder validated, so their polynomial is
+// primitive.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_encoder.sv" -match "*'lookup_rsp_sym'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_encoder.sv" -match "*'tables_primitive'*"
+
+// Encoder scan pass
+// The scan pass finds rows by their last edge and never reads the layer end.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_enc_scan.sv" -match "*'take_edge'*"

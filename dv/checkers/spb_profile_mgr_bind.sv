@@ -1,0 +1,41 @@
+// =============================================================================
+// spb_profile_mgr_bind.sv : checker binding of the profile manager
+// =============================================================================
+
+bind spb_profile_mgr spb_profile_mgr_checker u_profile_mgr_checker (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .rbus_req     (rbus_req),
+  .rbus_rsp     (rbus_rsp),
+  .acc_valid    (acc_valid),
+  .acc_ready    (acc_ready),
+  .acc_slot     (acc_slot),
+  .acc_op       (acc_op),
+  .acc_copy     (acc_copy),
+  .acc_gen      (acc_gen),
+  .rel_valid    (rel_valid),
+  .rel_copy     (rel_copy),
+  .et_req_valid (et_req_valid),
+  .et_req_ready (et_req_ready),
+  .et_req_copy  (et_req_copy),
+  .et_req_addr  (et_req_addr),
+  .et_rsp_valid (et_rsp_valid),
+  .copy_count_q (copy_count_q),
+  .copy_state_q (copy_state_q),
+  .slot_active_q(slot_active_q),
+  .slot_gen_q   (slot_gen_q),
+  .copy_owned   (copy_owned),
+  .val_active_q (val_active_q),
+  .val_copy_q   (val_copy_q),
+  .val_ram_req  (val_ram_req),
+  .val_ram_we   (val_ram_we),
+  .val_ram_addr (val_ram_addr),
+  .edge_ram_req (edge_ram_req),
+  .edge_dirty   (edge_dirty),
+  .edge_copy_q  (edge_copy_q),
+  .header_write (header_write),
+  .reg_shadow   (reg_shadow),
+  .cmd_commit   (cmd_commit),
+  .cmd_validate (cmd_validate),
+  .reg_slot     (reg_slot)
+);

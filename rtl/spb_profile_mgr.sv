@@ -1,0 +1,552 @@
+// =============================================================================
+// spb_profile_mgr.sv : profile slots, commit and reference counts
+// =============================================================================
+
+module spb_profile_mgr
+  import spb_pkg::*;
+(
+  input  logic                                      clk,
+  input  logic                                      rst_n,
+
+  // Register bus
+  input  spb_rbus_req_t                             rbus_req,
+  output spb_rbus_rsp_t                             rbus_rsp,
+
+  // Job acceptance
+  input  logic                                      acc_valid,
+  output logic                                      acc_ready,
+  input  logic [SLOT_W-1:0]                         acc_slot,
+  input  spb_op_e                                   acc_op,
+  output logic [COPY_W-1:0]                         acc_copy,
+  output logic [GEN_W-1:0]                          acc_gen,
+  output spb_prof_hdr_t                             acc_hdr,
+  output spb_prof_derived_t                         acc_derived,
+  output logic                                      acc_ok,
+  output spb_cause_e                                acc_cause,
+
+  // Reference release
+  input  logic [NUM_REL_PORTS-1:0]                  rel_valid,
+  input  logic [NUM_REL_PORTS-1:0][COPY_W-1:0]      rel_copy,
+
+  // Edge-table read ports
+  input  logic [NUM_ETAB_PORTS-1:0]                 et_req_valid,
+  output logic [NUM_ETAB_PORTS-1:0]                 et_req_ready,
+  input  logic [NUM_ETAB_PORTS-1:0][COPY_W-1:0]     et_req_copy,
+  input  logic [NUM_ETAB_PORTS-1:0][ETAB_AW-1:0]    et_req_addr,
+  output logic [NUM_ETAB_PORTS-1:0]                 et_rsp_valid,
+  output spb_etab_word_t [NUM_ETAB_PORTS-1:0]       et_rsp_data,
+
+  // Events and status
+  output logic [NUM_SLOTS-1:0]                      shadow_free_evt,
+  output logic [NUM_SLOTS-1:0]                      validate_done_evt,
+  output logic                                      idle
+);
+
+  localparam int LANE_W     = $clog2(EDGES_PER_WORD);
+  localparam int QUEUE_W    = $clog2(NUM_SLOTS);
+  localparam int EDGE_PTR_W = EDGE_CNT_W;
+
+  typedef logic [EDGES_PER_WORD-1:0][EDGE_ENTRY_W-1:0] etab_entries_t;
+
+  typedef enum logic [1:0] {
+    ED_IDLE,
+    ED_READ,
+    ED_CAPTURE,
+    ED_DONE
+  } edge_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Slot and copy state
+  // ---------------------------------------------------------------------------
+  // Copy {s, b} is physical copy b of slot s. The active bit of a slot names
+  // its active copy; the other one is the shadow.
+  spb_prof_hdr_t     [NUM_COPIES-1:0]               copy_hdr_q;
+  spb_prof_derived_t [NUM_COPIES-1:0]               copy_derived_q;
+  spb_shadow_state_e [NUM_COPIES-1:0]               copy_state_q;
+  spb_shadow_state_e [NUM_COPIES-1:0]               copy_state_d;
+  spb_prof_cause_e   [NUM_COPIES-1:0]               copy_cause_q;
+  logic              [NUM_COPIES-1:0][REF_W-1:0]    copy_count_q;
+  logic              [NUM_COPIES-1:0][REF_W-1:0]    copy_count_d;
+  logic              [NUM_SLOTS-1:0]                slot_active_q;
+  logic              [NUM_SLOTS-1:0]                slot_active_d;
+  logic              [NUM_SLOTS-1:0]                slot_committed_q;
+  logic              [NUM_SLOTS-1:0][GEN_W-1:0]     slot_gen_q;
+  logic              [NUM_SLOTS-1:0][EDGE_PTR_W-1:0] slot_edge_ptr_q;
+  logic              [NUM_SLOTS-1:0]                slot_writable_q;
+  logic              [NUM_SLOTS-1:0]                slot_writable_d;
+
+  function automatic logic [COPY_W-1:0] copy_of(input logic [SLOT_W-1:0] slot, input logic bit_sel);
+    return {slot, bit_sel};
+  endfunction
+
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register decode
+  // ---------------------------------------------------------------------------
+  logic [8:0]               reg_offset;
+  logic [SLOT_W-1:0]        reg_slot;
+  logic [5:0]               reg_field;
+  logic [COPY_W-1:0]        reg_shadow;
+  logic [COPY_W-1:0]        reg_active;
+  logic                     reg_shadow_busy;
+  logic                     reg_new;
+  logic                     reg_write;
+  logic                     reg_header;
+  logic [1:0]               reg_command;
+  edge_state_e              edge_state_q;
+
+  assign reg_offset      = 9'(rbus_req.addr - REG_SLOT_BASE);
+  assign reg_slot        = reg_offset[8:6];
+  assign reg_field       = reg_offset[5:0];
+  assign reg_shadow      = copy_of(reg_slot, !slot_active_q[reg_slot]);
+  assign reg_active      = copy_of(reg_slot, slot_active_q[reg_slot]);
+  assign reg_shadow_busy = copy_count_q[reg_shadow] != '0 || copy_state_q[reg_shadow] == SHADOW_VALIDATING;
+  assign reg_new         = rbus_req.valid && edge_state_q == ED_IDLE;
+  assign reg_write       = reg_new && rbus_req.write;
+  assign reg_command     = rbus_req.wdata[1:0];
+
+  always_comb begin
+    case (reg_field)
+      SLOT_FIELD,
+      SLOT_SIZE,
+      SLOT_DECODE,
+      SLOT_PUNCT01,
+      SLOT_PUNCT23,
+      SLOT_EDGES: reg_header = 1'b1;
+      default:    reg_header = 1'b0;
+    endcase
+  end
+
+  // Accepted requests, each taking effect in its completion cycle
+  logic cmd_validate;
+  logic cmd_commit;
+  logic header_write;
+  logic edge_ptr_write;
+  logic edge_start;
+  logic edge_refused;
+  logic edge_done;
+  logic edge_dirty;
+
+  assign cmd_validate   = reg_write && reg_field == SLOT_CMD && reg_command == SLOT_CMD_VALIDATE
+                       && !reg_shadow_busy;
+  assign cmd_commit     = reg_write && reg_field == SLOT_CMD && reg_command == SLOT_CMD_COMMIT
+                       && !reg_shadow_busy && copy_state_q[reg_shadow] != SHADOW_DIRTY;
+  assign header_write   = reg_write && reg_header && !reg_shadow_busy;
+  assign edge_ptr_write = reg_write && reg_field == SLOT_EDGE_PTR;
+  assign edge_refused   = reg_shadow_busy || slot_edge_ptr_q[reg_slot] >= EDGE_PTR_W'(unsigned'(E_MAX));
+  assign edge_start     = reg_new && reg_field == SLOT_EDGE_DATA && !edge_refused;
+
+  // ---------------------------------------------------------------------------
+  // EDGE_DATA access
+  // ---------------------------------------------------------------------------
+  // The shadow word is read, registered and, for a write, written back with
+  // the entry replaced. The copy is closed to the read ports meanwhile.
+  logic [SLOT_W-1:0]        edge_slot_q;
+  logic [COPY_W-1:0]        edge_copy_q;
+  logic [ETAB_AW-1:0]       edge_addr_q;
+  logic [LANE_W-1:0]        edge_lane_q;
+  etab_entries_t            edge_word_q;
+  spb_etab_word_t           edge_ram_rdata;
+  logic                     edge_ram_req;
+
+  assign edge_done    = edge_state_q == ED_DONE;
+  assign edge_dirty   = edge_done && rbus_req.write;
+  assign edge_ram_req = edge_state_q == ED_READ || edge_dirty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_state_q <= ED_IDLE;
+    end else begin
+      case (edge_state_q)
+        ED_IDLE:    edge_state_q <= edge_start ? ED_READ : ED_IDLE;
+        ED_READ:    edge_state_q <= ED_CAPTURE;
+        ED_CAPTURE: edge_state_q <= ED_DONE;
+        ED_DONE:    edge_state_q <= ED_IDLE;
+        default:    edge_state_q <= ED_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (edge_start) begin
+      edge_slot_q <= reg_slot;
+      edge_copy_q <= reg_shadow;
+      edge_addr_q <= slot_edge_ptr_q[reg_slot][EDGE_PTR_W-1:LANE_W];
+      edge_lane_q <= slot_edge_ptr_q[reg_slot][LANE_W-1:0];
+    end
+    if (edge_state_q == ED_CAPTURE) begin
+      edge_word_q <= etab_entries_t'(edge_ram_rdata);
+      if (rbus_req.write) begin
+        edge_word_q[edge_lane_q] <= {{(EDGE_ENTRY_W - EDGE_SW_BITS){1'b0}}, rbus_req.wdata[EDGE_SW_BITS-1:0]};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register read data and response
+  // ---------------------------------------------------------------------------
+  spb_prof_hdr_t            reg_hdr;
+  logic [31:0]              reg_status;
+  logic [31:0]              reg_rdata;
+  logic                     reg_bad;
+  logic                     active_bad;
+
+  always_comb begin
+    reg_hdr    = copy_hdr_q[reg_shadow];
+    active_bad = slot_committed_q[reg_slot] && copy_state_q[reg_active] == SHADOW_BAD;
+
+    reg_status        = '0;
+    reg_status[7:0]   = slot_gen_q[reg_slot];
+    reg_status[8]     = slot_committed_q[reg_slot];
+    reg_status[9]     = active_bad;
+    reg_status[13:10] = active_bad ? copy_cause_q[reg_active] : '0;
+    reg_status[14]    = !reg_shadow_busy;
+    reg_status[17:16] = copy_state_q[reg_shadow];
+    reg_status[21:18] = (copy_state_q[reg_shadow] == SHADOW_BAD) ? copy_cause_q[reg_shadow] : '0;
+    reg_status[22]    = slot_active_q[reg_slot];
+
+    reg_rdata = '0;
+    reg_bad   = 1'b0;
+    case (reg_field)
+      SLOT_CMD: begin
+        reg_bad = rbus_req.write
+               && (reg_shadow_busy
+                   || (reg_command != SLOT_CMD_VALIDATE && reg_command != SLOT_CMD_COMMIT)
+                   || (reg_command == SLOT_CMD_COMMIT && copy_state_q[reg_shadow] == SHADOW_DIRTY));
+      end
+      SLOT_STATUS:    reg_rdata = reg_status;
+      SLOT_REFCNT:    reg_rdata = {16'd0, copy_count_q[reg_shadow], copy_count_q[reg_active]};
+      SLOT_FIELD:     reg_rdata = {7'd0, reg_hdr.poly, 12'd0, reg_hdr.m};
+      SLOT_SIZE:      reg_rdata = {6'd0, reg_hdr.mrows, 6'd0, reg_hdr.n};
+      SLOT_DECODE:    reg_rdata = {2'd0, reg_hdr.iter_limit, 1'b0, reg_hdr.offset,
+                                   1'b0, reg_hdr.budget, 2'd0, reg_hdr.nm};
+      SLOT_PUNCT01:   reg_rdata = {6'd0, reg_hdr.punct[1], 6'd0, reg_hdr.punct[0]};
+      SLOT_PUNCT23:   reg_rdata = {6'd0, reg_hdr.punct[3], 6'd0, reg_hdr.punct[2]};
+      SLOT_EDGES:     reg_rdata = {15'd0, reg_hdr.encodable, 4'd0, reg_hdr.edges};
+      SLOT_EDGE_PTR:  reg_rdata = {{(32 - EDGE_PTR_W){1'b0}}, slot_edge_ptr_q[reg_slot]};
+      SLOT_EDGE_DATA: reg_bad = edge_refused;
+      SLOT_LAYERS:    reg_rdata = {{(32 - LAYER_W){1'b0}}, copy_derived_q[reg_shadow].layers};
+      default:        reg_bad = 1'b1;
+    endcase
+    if (reg_header && rbus_req.write && reg_shadow_busy) begin
+      reg_bad = 1'b1;
+    end
+  end
+
+  always_comb begin
+    rbus_rsp.ready = 1'b0;
+    rbus_rsp.rdata = '0;
+    rbus_rsp.err   = 1'b0;
+    if (edge_done) begin
+      rbus_rsp.ready = 1'b1;
+      rbus_rsp.rdata = rbus_req.write ? '0 : edge_word_q[edge_lane_q];
+    end else if (reg_new && !edge_start) begin
+      rbus_rsp.ready = 1'b1;
+      rbus_rsp.err   = reg_bad;
+      rbus_rsp.rdata = (rbus_req.write || reg_bad) ? '0 : reg_rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Acceptance, release and commit
+  // ---------------------------------------------------------------------------
+  // A job accepted in the cycle of a commit reads the active bit before the
+  // flip, so it takes the old copy.
+  logic [COPY_W-1:0]        acc_index;
+  logic                     acc_fire;
+  logic [NUM_SLOTS-1:0]     slot_commit;
+
+  always_comb begin
+    acc_index   = copy_of(acc_slot, slot_active_q[acc_slot]);
+    acc_ready   = live_q && copy_count_q[acc_index] != '1;
+    acc_fire    = acc_valid && acc_ready;
+    acc_copy    = acc_index;
+    acc_gen     = slot_gen_q[acc_slot];
+    acc_hdr     = copy_hdr_q[acc_index];
+    acc_derived = copy_derived_q[acc_index];
+
+    if (!slot_committed_q[acc_slot]) begin
+      acc_cause = CAUSE_NOT_COMMITTED;
+    end else if (copy_state_q[acc_index] != SHADOW_GOOD) begin
+      acc_cause = CAUSE_PROFILE_BAD;
+    end else if (acc_op == OP_ENCODE && !copy_hdr_q[acc_index].encodable) begin
+      acc_cause = CAUSE_NOT_ENCODABLE;
+    end else begin
+      acc_cause = CAUSE_NONE;
+    end
+    acc_ok = acc_cause == CAUSE_NONE;
+
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_commit[s]   = cmd_commit && reg_slot == SLOT_W'(unsigned'(s));
+      slot_active_d[s] = slot_active_q[s] ^ slot_commit[s];
+    end
+
+    for (int c = 0; c < NUM_COPIES; c++) begin
+      copy_count_d[c] = copy_count_q[c];
+      if (acc_fire && acc_index == COPY_W'(unsigned'(c))) begin
+        copy_count_d[c] = copy_count_d[c] + REF_W'(1'b1);
+      end
+      for (int p = 0; p < NUM_REL_PORTS; p++) begin
+        if (rel_valid[p] && rel_copy[p] == COPY_W'(unsigned'(c))) begin
+          copy_count_d[c] = copy_count_d[c] - REF_W'(1'b1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_count_q     <= '0;
+      slot_active_q    <= '0;
+      slot_committed_q <= '0;
+      slot_gen_q       <= '0;
+    end else begin
+      copy_count_q  <= copy_count_d;
+      slot_active_q <= slot_active_d;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slot_commit[s]) begin
+          slot_committed_q[s] <= 1'b1;
+          slot_gen_q[s]       <= slot_gen_q[s] + GEN_W'(1'b1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Validation queue
+  // ---------------------------------------------------------------------------
+  // Each slot waits at most once, because VALIDATE is refused while its
+  // shadow is VALIDATING.
+  logic [NUM_SLOTS-1:0][SLOT_W-1:0] queue_q;
+  logic [QUEUE_W-1:0]               queue_head_q;
+  logic [QUEUE_W-1:0]               queue_tail_q;
+  logic [QUEUE_W:0]                 queue_count_q;
+  logic                             val_active_q;
+  logic                             val_start;
+  logic [SLOT_W-1:0]                val_slot_q;
+  logic [COPY_W-1:0]                val_copy_q;
+  logic                             val_done;
+  spb_prof_cause_e                  val_cause;
+  spb_prof_derived_t                val_derived;
+  logic [SLOT_W-1:0]                queue_slot;
+
+  assign queue_slot = queue_q[queue_head_q];
+  assign val_start  = !val_active_q && queue_count_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+      val_active_q  <= 1'b0;
+    end else begin
+      if (cmd_validate) begin
+        queue_tail_q <= queue_tail_q + QUEUE_W'(1'b1);
+      end
+      if (val_start) begin
+        queue_head_q <= queue_head_q + QUEUE_W'(1'b1);
+      end
+      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(cmd_validate) - (QUEUE_W + 1)'(val_start);
+
+      if (val_start) begin
+        val_active_q <= 1'b1;
+      end else if (val_done) begin
+        val_active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_validate) begin
+      queue_q[queue_tail_q] <= reg_slot;
+    end
+    if (val_start) begin
+      val_slot_q <= queue_slot;
+      val_copy_q <= copy_of(queue_slot, !slot_active_q[queue_slot]);
+    end
+  end
+
+  logic                     val_ram_req;
+  logic                     val_ram_we;
+  logic [ETAB_AW-1:0]       val_ram_addr;
+  spb_etab_word_t           val_ram_wdata;
+  spb_etab_word_t           val_ram_rdata;
+
+  spb_prof_validate u_validate (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (val_start),
+    .hdr_m         (copy_hdr_q[val_copy_q].m),
+    .hdr_poly      (copy_hdr_q[val_copy_q].poly),
+    .hdr_n         (copy_hdr_q[val_copy_q].n),
+    .hdr_mrows     (copy_hdr_q[val_copy_q].mrows),
+    .hdr_nm        (copy_hdr_q[val_copy_q].nm),
+    .hdr_budget    (copy_hdr_q[val_copy_q].budget),
+    .hdr_iter_limit(copy_hdr_q[val_copy_q].iter_limit),
+    .hdr_punct     (copy_hdr_q[val_copy_q].punct),
+    .hdr_edges     (copy_hdr_q[val_copy_q].edges),
+    .hdr_encodable (copy_hdr_q[val_copy_q].encodable),
+    .done          (val_done),
+    .done_cause    (val_cause),
+    .done_derived  (val_derived),
+    .ram_req       (val_ram_req),
+    .ram_we        (val_ram_we),
+    .ram_addr      (val_ram_addr),
+    .ram_wdata     (val_ram_wdata),
+    .ram_rdata     (val_ram_rdata)
+  );
+
+  assign idle = !val_active_q && queue_count_q == '0;
+
+  // ---------------------------------------------------------------------------
+  // Copy headers and states
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int c = 0; c < NUM_COPIES; c++) begin
+      copy_state_d[c] = copy_state_q[c];
+      if ((header_write || edge_dirty) && COPY_W'(unsigned'(c)) == (edge_dirty ? edge_copy_q : reg_shadow)) begin
+        copy_state_d[c] = SHADOW_DIRTY;
+      end
+      if (cmd_validate && reg_shadow == COPY_W'(unsigned'(c))) begin
+        copy_state_d[c] = SHADOW_VALIDATING;
+      end
+      if (val_done && val_copy_q == COPY_W'(unsigned'(c))) begin
+        copy_state_d[c] = (val_cause == PROF_OK) ? SHADOW_GOOD : SHADOW_BAD;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_hdr_q      <= '0;
+      copy_derived_q  <= '0;
+      for (int c = 0; c < NUM_COPIES; c++) begin
+        copy_state_q[c] <= SHADOW_DIRTY;
+        copy_cause_q[c] <= PROF_OK;
+      end
+      slot_edge_ptr_q <= '0;
+    end else begin
+      copy_state_q <= copy_state_d;
+
+      if (header_write) begin
+        case (reg_field)
+          SLOT_FIELD: begin
+            copy_hdr_q[reg_shadow].m    <= rbus_req.wdata[3:0];
+            copy_hdr_q[reg_shadow].poly <= rbus_req.wdata[24:16];
+          end
+          SLOT_SIZE: begin
+            copy_hdr_q[reg_shadow].n     <= rbus_req.wdata[9:0];
+            copy_hdr_q[reg_shadow].mrows <= rbus_req.wdata[25:16];
+          end
+          SLOT_DECODE: begin
+            copy_hdr_q[reg_shadow].nm         <= rbus_req.wdata[5:0];
+            copy_hdr_q[reg_shadow].budget     <= rbus_req.wdata[14:8];
+            copy_hdr_q[reg_shadow].offset     <= rbus_req.wdata[22:16];
+            copy_hdr_q[reg_shadow].iter_limit <= rbus_req.wdata[29:24];
+          end
+          SLOT_PUNCT01: begin
+            copy_hdr_q[reg_shadow].punct[0] <= rbus_req.wdata[9:0];
+            copy_hdr_q[reg_shadow].punct[1] <= rbus_req.wdata[25:16];
+          end
+          SLOT_PUNCT23: begin
+            copy_hdr_q[reg_shadow].punct[2] <= rbus_req.wdata[9:0];
+            copy_hdr_q[reg_shadow].punct[3] <= rbus_req.wdata[25:16];
+          end
+          default: begin
+            copy_hdr_q[reg_shadow].edges     <= rbus_req.wdata[11:0];
+            copy_hdr_q[reg_shadow].encodable <= rbus_req.wdata[16];
+          end
+        endcase
+      end
+
+      if (val_done) begin
+        copy_cause_q[val_copy_q]   <= val_cause;
+        copy_derived_q[val_copy_q] <= val_derived;
+      end
+
+      if (edge_ptr_write) begin
+        slot_edge_ptr_q[reg_slot] <= rbus_req.wdata[EDGE_PTR_W-1:0];
+      end else if (edge_done) begin
+        slot_edge_ptr_q[edge_slot_q] <= slot_edge_ptr_q[edge_slot_q] + EDGE_PTR_W'(1'b1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  // The shadow becomes free when its count reaches zero, when its validation
+  // ends, or when a commit leaves an unreferenced copy behind.
+  logic [NUM_SLOTS-1:0]     shadow_free_q;
+  logic [NUM_SLOTS-1:0]     validate_done_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_writable_d[s] = copy_count_d[copy_of(SLOT_W'(unsigned'(s)), !slot_active_d[s])] == '0
+                        && copy_state_d[copy_of(SLOT_W'(unsigned'(s)), !slot_active_d[s])] != SHADOW_VALIDATING;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_writable_q <= '1;
+      shadow_free_q   <= '0;
+      validate_done_q <= '0;
+    end else begin
+      slot_writable_q <= slot_writable_d;
+      shadow_free_q   <= slot_writable_d & (~slot_writable_q | slot_commit);
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        validate_done_q[s] <= val_done && val_slot_q == SLOT_W'(unsigned'(s));
+      end
+    end
+  end
+
+  assign shadow_free_evt   = shadow_free_q;
+  assign validate_done_evt = validate_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Edge tables
+  // ---------------------------------------------------------------------------
+  logic [NUM_COPIES-1:0]    copy_owned;
+
+  always_comb begin
+    for (int c = 0; c < NUM_COPIES; c++) begin
+      copy_owned[c] = (val_active_q && val_copy_q == COPY_W'(unsigned'(c)))
+                   || (edge_state_q != ED_IDLE && edge_copy_q == COPY_W'(unsigned'(c)));
+    end
+  end
+
+  spb_prof_etab u_etab (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .val_req     (val_ram_req),
+    .val_we      (val_ram_we),
+    .val_copy    (val_copy_q),
+    .val_addr    (val_ram_addr),
+    .val_wdata   (val_ram_wdata),
+    .val_rdata   (val_ram_rdata),
+    .reg_req     (edge_ram_req),
+    .reg_we      (edge_dirty),
+    .reg_copy    (edge_copy_q),
+    .reg_addr    (edge_addr_q),
+    .reg_wdata   (spb_etab_word_t'(edge_word_q)),
+    .reg_rdata   (edge_ram_rdata),
+    .copy_owned  (copy_owned),
+    .et_req_valid(et_req_valid),
+    .et_req_ready(et_req_ready),
+    .et_req_copy (et_req_copy),
+    .et_req_addr (et_req_addr),
+    .et_rsp_valid(et_rsp_valid),
+    .et_rsp_data (et_rsp_data)
+  );
+
+endmodule
