@@ -72,3 +72,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_encoder.sv" -match "*'tables_primitive'
 // Encoder scan pass
 // The scan pass finds rows by their last edge and never reads the layer end.
 lint_off -rule UNUSEDSIGNAL -file "*/spb_enc_scan.sv" -match "*'take_edge'*"
+
+// Encoder package
+// The package serves every encoder module, and each one uses only part of it.
+lint_off -rule UNUSEDPARAM -file "*/spb_enc_pkg.sv"

@@ -1,0 +1,208 @@
+// =============================================================================
+// tb_vn_unit.cpp : VN unit against the reference model
+// =============================================================================
+#include <deque>
+
+#include "Vtb_vn_unit.h"
+#include "../common/spb_engine_tb.h"
+
+namespace {
+
+constexpr int kSiblings = 3;
+
+struct Edge {
+  spb::Msg channel;
+  spb::Msg sibling[kSiblings];
+  int count = 0;
+  spb::EngineCfg cfg;
+  uint64_t tag = 0;
+  spb::Msg expected;
+};
+
+struct Options {
+  int nm           = 16;   // 0 draws n_m per edge
+  int m            = 6;    // 0 draws the field per edge
+  int edges        = 1000;
+  int count        = -1;   // sibling count of every edge, -1 for a mix
+  int backpressure = 0;
+  int idle         = 0;
+};
+
+std::string test_name;
+tb::Rng rng;
+
+// -----------------------------------------------------------------------------
+// Stimulus
+// -----------------------------------------------------------------------------
+spb::EngineCfg draw_cfg(const Options& options) {
+  spb::EngineCfg cfg;
+  cfg.m = options.m ? options.m : (tb::chance(rng, 50) ? 6 : 8);
+  cfg.nm = options.nm ? options.nm : tb::pick(rng, tb::kNmMin, tb::kNmMax);
+  cfg.budget = tb::pick(rng, cfg.nm, 2 * cfg.nm);
+  switch (rng() % 4) {
+    case 0: cfg.offset = 0; break;
+    case 1: cfg.offset = tb::kCostMax; break;
+    default: cfg.offset = tb::pick(rng, 0, 40); break;
+  }
+  return cfg;
+}
+
+int draw_count(const Options& options) {
+  if (options.count >= 0) return options.count;
+  const int roll = int(rng() % 100);
+  if (roll < 10) return 0;
+  if (roll < 55) return 1;
+  if (roll < 80) return 2;
+  return 3;
+}
+
+Edge random_edge(const Options& options) {
+  Edge edge;
+  edge.cfg = draw_cfg(options);
+  edge.count = draw_count(options);
+  edge.tag = rng();
+  edge.channel = tb::random_msg(rng, edge.cfg.m, edge.cfg.nm, tb::random_style(rng));
+  const int overlap[] = {0, 30, 60, 90, 100};
+  for (int i = 0; i < kSiblings; ++i) {
+    tb::MsgStyle style = tb::random_style(rng);
+    edge.sibling[i] = tb::random_msg(rng, edge.cfg.m, edge.cfg.nm, style, tb::symbols_of(edge.channel),
+                                     overlap[rng() % 5]);
+  }
+
+  edge.expected = edge.channel;
+  for (int i = 0; i < edge.count; ++i) edge.expected = spb::vn(edge.expected, edge.sibling[i], edge.cfg);
+  return edge;
+}
+
+// -----------------------------------------------------------------------------
+// Run
+// -----------------------------------------------------------------------------
+struct Stats {
+  std::vector<uint64_t> accept_cycle;
+  uint64_t first_output = 0;
+  int checked = 0;
+};
+
+Stats run(tb::Bench<Vtb_vn_unit>& bench, std::deque<Edge> edges, const Options& options) {
+  Stats stats;
+  std::deque<Edge> expected;
+  bool driving = false;
+  Edge current;
+  const size_t total = edges.size();
+  uint64_t quiet = 0;
+
+  while (stats.checked < int(total)) {
+    if (!driving && !edges.empty() && !tb::chance(rng, options.idle)) {
+      current = edges.front();
+      edges.pop_front();
+      driving = true;
+      tb::pack_msg(current.channel, bench->in_channel.data(), rng);
+      tb::pack_msg(current.sibling[0], bench->in_sibling0.data(), rng);
+      tb::pack_msg(current.sibling[1], bench->in_sibling1.data(), rng);
+      tb::pack_msg(current.sibling[2], bench->in_sibling2.data(), rng);
+      bench->in_count = uint8_t(current.count);
+      bench->in_cfg = uint32_t(tb::pack_cfg(current.cfg));
+      bench->in_tag = current.tag;
+    }
+    bench->in_valid = driving;
+    bench->out_ready = !tb::chance(rng, options.backpressure);
+    bench.settle();
+
+    const bool in_fire = bench->in_valid && bench->in_ready;
+    const bool out_fire = bench->out_valid && bench->out_ready;
+
+    if (out_fire) {
+      if (expected.empty()) tb::fail(test_name, "output without an edge");
+      const Edge& edge = expected.front();
+      const spb::Msg seen = tb::unpack_msg(bench->out_msg.data(), edge.cfg.nm);
+      if (!tb::msg_equal(seen, edge.expected) || bench->out_tag != edge.tag) {
+        std::printf("edge %d, %d siblings, n_m %d, offset %d, GF(%d)\n", stats.checked, edge.count,
+                    edge.cfg.nm, edge.cfg.offset, 1 << edge.cfg.m);
+        std::printf("  channel  %s\n", tb::msg_text(edge.channel).c_str());
+        for (int i = 0; i < edge.count; ++i)
+          std::printf("  sibling  %s\n", tb::msg_text(edge.sibling[i]).c_str());
+        std::printf("  expected %s tag %016llx\n", tb::msg_text(edge.expected).c_str(),
+                    (unsigned long long)edge.tag);
+        std::printf("  seen     %s tag %016llx\n", tb::msg_text(seen).c_str(),
+                    (unsigned long long)bench->out_tag);
+        tb::fail(test_name, "output mismatch at edge " + std::to_string(stats.checked));
+      }
+      if (stats.checked == 0) stats.first_output = bench.cycle();
+      expected.pop_front();
+      ++stats.checked;
+      quiet = 0;
+    } else if (++quiet > 2000) {
+      tb::fail(test_name, "no output for 2000 cycles");
+    }
+
+    if (in_fire) {
+      stats.accept_cycle.push_back(bench.cycle());
+      expected.push_back(current);
+      driving = false;
+    }
+    bench.tick();
+  }
+  return stats;
+}
+
+// Rows of four edges of one column weight, back to back
+double measure(tb::Bench<Vtb_vn_unit>& bench, int nm, int count) {
+  Options options;
+  options.nm = nm;
+  options.count = count;
+  std::deque<Edge> edges;
+  const int rows = 16;
+  const int warmup = 4;
+  for (int i = 0; i < 4 * rows; ++i) edges.push_back(random_edge(options));
+  const Stats stats = run(bench, edges, options);
+  const uint64_t span = stats.accept_cycle[4 * rows - 1 - 3] - stats.accept_cycle[4 * warmup];
+  const double per_row = double(span) / double(rows - 1 - warmup);
+  const uint64_t latency = stats.first_output - stats.accept_cycle[0];
+  std::printf("VN unit n_m=%d column weight %d: %.2f cycles per row of four edges, latency %llu cycles\n", nm,
+              count + 1, per_row, (unsigned long long)latency);
+  return per_row;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  test_name = tb::plusarg_text(argc, argv, "test", "vn_unit");
+  rng.seed(tb::seed_arg(argc, argv));
+
+  Options options;
+  options.nm = int(tb::plusarg(argc, argv, "nm", 16));
+  options.m = int(tb::plusarg(argc, argv, "m", 6));
+  options.edges = int(tb::plusarg(argc, argv, "edges", 1000));
+  options.count = int(tb::plusarg(argc, argv, "count", -1));
+  options.backpressure = int(tb::plusarg(argc, argv, "backpressure", 0));
+  options.idle = int(tb::plusarg(argc, argv, "idle", 0));
+  const bool rate = tb::plusarg(argc, argv, "rate", 1) != 0;
+
+  if (options.nm && (options.nm < tb::kNmMin || options.nm > tb::kNmMax))
+    tb::fail(test_name, "n_m out of range");
+  if (options.count > kSiblings) tb::fail(test_name, "count above 3");
+
+  tb::Bench<Vtb_vn_unit> bench(argc, argv, test_name, 5000000);
+  bench->in_valid = 0;
+  bench->out_ready = 0;
+  bench.reset(5);
+
+  // Row rate by column weight
+  if (rate) {
+    const std::vector<int> sizes = options.nm ? std::vector<int>{options.nm} : std::vector<int>{8, 16, 32};
+    for (int nm : sizes) {
+      for (int count : {1, 2, 3, 0}) {
+        const double per_row = measure(bench, nm, count);
+        if (count == 1 && per_row > double(nm))
+          tb::fail(test_name, "weight-2 row interval above n_m");
+      }
+    }
+  }
+
+  std::deque<Edge> edges;
+  for (int i = 0; i < options.edges; ++i) edges.push_back(random_edge(options));
+  const Stats stats = run(bench, edges, options);
+  std::printf("%d edges checked in %llu cycles\n", stats.checked, (unsigned long long)bench.cycle());
+  std::printf("PASS %s\n", test_name.c_str());
+  return 0;
+}

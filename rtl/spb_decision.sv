@@ -1,0 +1,376 @@
+// =============================================================================
+// spb_decision.sv : decision symbol of one edge
+// =============================================================================
+
+module spb_decision
+  import spb_pkg::*;
+#(
+  parameter int TAG_BITS = EDGE_TAG_W
+) (
+  input  logic                clk,
+  input  logic                rst_n,
+
+  input  logic                in_valid,
+  output logic                in_ready,
+  input  spb_msg_t            in_u,
+  input  spb_msg_t            in_c2v,
+  input  spb_engine_cfg_t     in_cfg,
+  input  logic [TAG_BITS-1:0] in_tag,
+
+  output logic                out_valid,
+  input  logic                out_ready,
+  output logic [SYM_W-1:0]    out_sym,
+  output logic [TAG_BITS-1:0] out_tag
+);
+
+  localparam int SLOTS  = 8;
+  localparam int CHUNKS = NM_MAX / SLOTS;
+  localparam int CHUNK_W = $clog2(CHUNKS);
+
+  localparam logic [NM_W-1:0] NM_SLOTS = NM_W'(SLOTS);
+
+  typedef struct packed {
+    logic             valid;
+    logic [SYM_W-1:0] sym;
+    logic [SUM_W-1:0] cost;
+  } cand_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SYM_W-1:0]  sym;
+    logic [COST_W-1:0] base;
+    logic [COST_W-1:0] other;
+    logic              use_comp;
+  } operand_t;
+
+  typedef struct packed {
+    logic [SYM_W-1:0]    sym;
+    logic [TAG_BITS-1:0] tag;
+  } result_t;
+
+  // Candidate y follows x in listed order, so it wins only on a lower cost
+  function automatic cand_t pick(cand_t x, cand_t y);
+    return (y.valid && (!x.valid || y.cost < x.cost)) ? y : x;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output buffer status
+  // ---------------------------------------------------------------------------
+  logic [1:0] out_count_q;
+  logic       advance;
+
+  assign advance = !out_count_q[1];
+
+  // ---------------------------------------------------------------------------
+  // Edge context
+  // ---------------------------------------------------------------------------
+  // Each cycle looks up the next eight U entries in C2V and takes the C2V
+  // entries of the same indices. A C2V entry whose symbol U also lists is kept:
+  // its cost is never below that of the U candidate of the same symbol, which
+  // comes first in listed order, so it cannot change the decision.
+  spb_entry_t [NM_MAX-1:0] ctx_u_entry_q;
+  spb_entry_t [NM_MAX-1:0] ctx_c_entry_q;
+  logic [COST_W-1:0]       ctx_u_comp_q;
+  logic [COST_W-1:0]       ctx_c_comp_q;
+  logic [NM_MAX-1:0]       ctx_c_live_q;
+  logic [TAG_BITS-1:0]     ctx_tag_q;
+  logic [NM_W-1:0]         ctx_left_q;
+  logic [CHUNK_W-1:0]      ctx_chunk_q;
+  logic                    ctx_first_q;
+
+  logic ctx_busy;
+  logic ctx_last;
+  logic ctx_feed;
+  logic in_accept;
+
+  assign ctx_busy  = ctx_left_q != '0;
+  assign ctx_last  = ctx_left_q <= NM_SLOTS;
+  assign ctx_feed  = ctx_busy && advance;
+  assign in_ready  = advance && (!ctx_busy || ctx_last);
+  assign in_accept = in_valid && in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_left_q  <= '0;
+      ctx_chunk_q <= '0;
+      ctx_first_q <= 1'b0;
+    end else if (in_accept) begin
+      ctx_left_q  <= in_cfg.nm;
+      ctx_chunk_q <= '0;
+      ctx_first_q <= 1'b1;
+    end else if (ctx_feed) begin
+      ctx_left_q  <= ctx_last ? '0 : ctx_left_q - NM_SLOTS;
+      ctx_chunk_q <= ctx_chunk_q + 1'b1;
+      ctx_first_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_accept) begin
+      ctx_u_entry_q <= in_u.entry;
+      ctx_c_entry_q <= in_c2v.entry;
+      ctx_u_comp_q  <= in_u.comp;
+      ctx_c_comp_q  <= in_c2v.comp;
+      ctx_tag_q     <= in_tag;
+      for (int k = 0; k < NM_MAX; k++) begin
+        ctx_c_live_q[k] <= k < int'(in_cfg.nm);
+      end
+    end else if (ctx_feed) begin
+      ctx_u_entry_q <= ctx_u_entry_q >> (SLOTS * ENTRY_W);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol lookup
+  // ---------------------------------------------------------------------------
+  logic [SLOTS-1:0]              slot_live;
+  logic [SLOTS-1:0][NM_MAX-1:0]  match;
+  logic [SLOTS-1:0]              hit;
+  logic [SLOTS-1:0][COST_W-1:0]  found_cost;
+  operand_t [SLOTS-1:0]          u_operand;
+  cand_t [SLOTS-1:0]             c_operand;
+  spb_entry_t [SLOTS-1:0]        c_chunk;
+
+  always_comb begin
+    c_chunk = ctx_c_entry_q[SLOTS-1:0];
+    for (int c = 1; c < CHUNKS; c++) begin
+      if (int'(ctx_chunk_q) == c) begin
+        c_chunk = ctx_c_entry_q[c*SLOTS +: SLOTS];
+      end
+    end
+
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_live[i]  = ctx_feed && (i < int'(ctx_left_q));
+      found_cost[i] = '0;
+      for (int k = 0; k < NM_MAX; k++) begin
+        match[i][k] = ctx_c_live_q[k] && (ctx_u_entry_q[i].sym == ctx_c_entry_q[k].sym);
+        found_cost[i] |= match[i][k] ? ctx_c_entry_q[k].cost : '0;
+      end
+      hit[i] = |match[i];
+
+      u_operand[i].valid    = slot_live[i];
+      u_operand[i].sym      = ctx_u_entry_q[i].sym;
+      u_operand[i].base     = ctx_u_entry_q[i].cost;
+      u_operand[i].other    = found_cost[i];
+      u_operand[i].use_comp = !hit[i];
+
+      c_operand[i].valid = slot_live[i];
+      c_operand[i].sym   = c_chunk[i].sym;
+      c_operand[i].cost  = SUM_W'(c_chunk[i].cost);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: operands
+  // ---------------------------------------------------------------------------
+  operand_t [SLOTS-1:0] op_u_q1;
+  cand_t [SLOTS-1:0]    op_c_q1;
+  logic [COST_W-1:0]    op_u_comp_q1;
+  logic [COST_W-1:0]    op_c_comp_q1;
+  logic                 op_first_q1;
+  logic                 op_last_q1;
+  logic [TAG_BITS-1:0]  op_tag_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_u_q1     <= '0;
+      op_c_q1     <= '0;
+      op_first_q1 <= 1'b0;
+      op_last_q1  <= 1'b0;
+    end else if (advance) begin
+      op_u_q1     <= u_operand;
+      op_c_q1     <= c_operand;
+      op_first_q1 <= ctx_feed && ctx_first_q;
+      op_last_q1  <= ctx_feed && ctx_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      op_u_comp_q1 <= ctx_u_comp_q;
+      op_c_comp_q1 <= ctx_c_comp_q;
+    end
+    if (advance && ctx_feed && ctx_last) begin
+      op_tag_q1 <= ctx_tag_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: candidate costs
+  // ---------------------------------------------------------------------------
+  cand_t [SLOTS-1:0]   cost_u;
+  cand_t [SLOTS-1:0]   cost_c;
+  cand_t [SLOTS-1:0]   cost_u_q2;
+  cand_t [SLOTS-1:0]   cost_c_q2;
+  logic                cost_first_q2;
+  logic                cost_last_q2;
+  logic [TAG_BITS-1:0] cost_tag_q2;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      cost_u[i].valid = op_u_q1[i].valid;
+      cost_u[i].sym   = op_u_q1[i].sym;
+      cost_u[i].cost  = SUM_W'(op_u_q1[i].base)
+                      + SUM_W'(op_u_q1[i].use_comp ? op_c_comp_q1 : op_u_q1[i].other);
+
+      cost_c[i].valid = op_c_q1[i].valid;
+      cost_c[i].sym   = op_c_q1[i].sym;
+      cost_c[i].cost  = SUM_W'(op_u_comp_q1) + op_c_q1[i].cost;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cost_u_q2     <= '0;
+      cost_c_q2     <= '0;
+      cost_first_q2 <= 1'b0;
+      cost_last_q2  <= 1'b0;
+    end else if (advance) begin
+      cost_u_q2     <= cost_u;
+      cost_c_q2     <= cost_c;
+      cost_first_q2 <= op_first_q1;
+      cost_last_q2  <= op_last_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && op_last_q1) begin
+      cost_tag_q2 <= op_tag_q1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 3 to 5: minimum trees
+  // ---------------------------------------------------------------------------
+  cand_t [3:0]         tree_u_q3;
+  cand_t [3:0]         tree_c_q3;
+  cand_t [1:0]         tree_u_q4;
+  cand_t [1:0]         tree_c_q4;
+  cand_t               tree_u_q5;
+  cand_t               tree_c_q5;
+  logic [5:3]          tree_first_q;
+  logic [5:3]          tree_last_q;
+  logic [TAG_BITS-1:0] tree_tag_q3;
+  logic [TAG_BITS-1:0] tree_tag_q4;
+  logic [TAG_BITS-1:0] tree_tag_q5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_u_q3    <= '0;
+      tree_c_q3    <= '0;
+      tree_u_q4    <= '0;
+      tree_c_q4    <= '0;
+      tree_u_q5    <= '0;
+      tree_c_q5    <= '0;
+      tree_first_q <= '0;
+      tree_last_q  <= '0;
+    end else if (advance) begin
+      for (int i = 0; i < 4; i++) begin
+        tree_u_q3[i] <= pick(cost_u_q2[2*i], cost_u_q2[2*i+1]);
+        tree_c_q3[i] <= pick(cost_c_q2[2*i], cost_c_q2[2*i+1]);
+      end
+      for (int i = 0; i < 2; i++) begin
+        tree_u_q4[i] <= pick(tree_u_q3[2*i], tree_u_q3[2*i+1]);
+        tree_c_q4[i] <= pick(tree_c_q3[2*i], tree_c_q3[2*i+1]);
+      end
+      tree_u_q5    <= pick(tree_u_q4[0], tree_u_q4[1]);
+      tree_c_q5    <= pick(tree_c_q4[0], tree_c_q4[1]);
+      tree_first_q <= {tree_first_q[4:3], cost_first_q2};
+      tree_last_q  <= {tree_last_q[4:3], cost_last_q2};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && cost_last_q2) begin
+      tree_tag_q3 <= cost_tag_q2;
+    end
+    if (advance && tree_last_q[3]) begin
+      tree_tag_q4 <= tree_tag_q3;
+    end
+    if (advance && tree_last_q[4]) begin
+      tree_tag_q5 <= tree_tag_q4;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: best over the chunks
+  // ---------------------------------------------------------------------------
+  cand_t               best_u;
+  cand_t               best_c;
+  cand_t               best_u_q;
+  cand_t               best_c_q;
+  cand_t               final_u_q6;
+  cand_t               final_c_q6;
+  logic                final_valid_q6;
+  logic [TAG_BITS-1:0] final_tag_q6;
+
+  assign best_u = tree_first_q[5] ? tree_u_q5 : pick(best_u_q, tree_u_q5);
+  assign best_c = tree_first_q[5] ? tree_c_q5 : pick(best_c_q, tree_c_q5);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_u_q       <= '0;
+      best_c_q       <= '0;
+      final_valid_q6 <= 1'b0;
+    end else if (advance) begin
+      best_u_q       <= best_u;
+      best_c_q       <= best_c;
+      final_valid_q6 <= tree_last_q[5];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && tree_last_q[5]) begin
+      final_u_q6   <= best_u;
+      final_c_q6   <= best_c;
+      final_tag_q6 <= tree_tag_q5;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: U candidates against C2V candidates
+  // ---------------------------------------------------------------------------
+  logic    c2v_wins;
+  result_t result;
+
+  assign c2v_wins   = final_c_q6.valid
+                   && (!final_u_q6.valid || final_c_q6.cost < final_u_q6.cost);
+  assign result.sym = c2v_wins ? final_c_q6.sym : final_u_q6.sym;
+  assign result.tag = final_tag_q6;
+
+  // ---------------------------------------------------------------------------
+  // Output buffer
+  // ---------------------------------------------------------------------------
+  result_t out_entry_q [2];
+  logic    out_head_q;
+  logic    out_push;
+  logic    out_pop;
+  logic    out_write_index;
+
+  assign out_push        = final_valid_q6 && advance;
+  assign out_valid       = out_count_q != '0;
+  assign out_pop         = out_valid && out_ready;
+  assign out_write_index = out_head_q ^ out_count_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count_q <= '0;
+      out_head_q  <= 1'b0;
+    end else begin
+      out_count_q <= out_count_q + 2'(out_push) - 2'(out_pop);
+      if (out_pop) begin
+        out_head_q <= !out_head_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) begin
+      out_entry_q[out_write_index] <= result;
+    end
+  end
+
+  assign out_sym = out_entry_q[out_head_q].sym;
+  assign out_tag = out_entry_q[out_head_q].tag;
+
+endmodule
