@@ -1,0 +1,166 @@
+// =============================================================================
+// test_reset.cpp : reset release, first-cycle accesses and reset under traffic
+// =============================================================================
+#include "apb_driver.h"
+#include "env.h"
+#include "regmap.h"
+#include "tests.h"
+#if defined(SPB_BUILD_OFFLOAD)
+#include "axi_mem.h"
+#else
+#include "axis_source.h"
+#endif
+
+using namespace tb;
+
+namespace {
+
+void check_idle_registers(Env& env, const char* when) {
+  Apb& apb = env.apb;
+  const struct {
+    uint32_t addr;
+    const char* name;
+    uint32_t value;
+  } regs[] = {{SPB_CTRL, "CTRL", 0},
+              {SPB_STATUS, "STATUS", SPB_STATUS_IDLE},
+              {SPB_IRQ_STATUS, "IRQ_STATUS", 0},
+              {SPB_IRQ_ENABLE, "IRQ_ENABLE", 0},
+              {SPB_SHADOW_FREE, "SHADOW_FREE", 0},
+              {SPB_VALIDATE_DONE, "VALIDATE_DONE", 0},
+              {SPB_ACCEPTED, "ACCEPTED", 0},
+              {SPB_COMPLETED, "COMPLETED", 0},
+              {SPB_ERROR_INFO, "ERROR_INFO", 0}};
+  for (const auto& r : regs) {
+    const uint32_t got = apb.rd(r.addr);
+    if (got != r.value) fail("%s: %s reads 0x%08x, 0x%08x expected", when, r.name, got, r.value);
+  }
+  for (int s = 0; s < kSlots; ++s) env.check_slot(s, strf("%s, slot %d", when, s));
+}
+
+// Asserts rst_n between the samples of the next cycle and its rising edge
+void reset_mid_cycle(Bench& bench, Env& env, int low_cycles) {
+  bench.before_next_edge([&bench] { bench.assert_reset(); });
+  bench.step();
+  bench.step(low_cycles);
+  bench.release_reset();
+  while (bench.in_reset()) bench.step();
+  env.forget_state();
+}
+
+void small_jobs(Bench& bench, Env& env, int count, int tag_base) {
+  const spb::Profile& prof = case_profile("small64");
+  const spb::Derived der = spb::validate(prof);
+  for (int i = 0; i < count; ++i) {
+    const int rv = bench.range(0, 3);
+    const auto info = random_bits(bench.rng(), spb::info_bit_count(prof));
+    env.send(decode_job(prof, 0, rv, bench.range(0, 15), true, tag_base + i, clean_llr(prof, der, rv, info, 40)), 0);
+  }
+}
+
+}  // namespace
+
+SPB_TEST(reset_first_cycle, 4000000) {
+  Env env(bench);
+  Apb& apb = env.apb;
+  Top& top = bench.top();
+
+  // Reset alone, with an APB access and a burst beat offered all along
+  bench.step(bench.range(2, 6));
+  apb.start(false, SPB_ID, 0, true);
+#if defined(SPB_BUILD_INLINE)
+  bench.source().offer_in_reset = true;
+  bench.source().traffic.valid_gap = 0;
+  spb::Job probe;
+  probe.slot = 0;
+  probe.tag = 0x5A5A;
+  probe.length = 16;
+  probe.input.assign(16, 0x11);
+  env.send(probe);
+#endif
+  bench.step(bench.range(3, 8));
+  bench.release_reset();
+
+  // Every interface takes a transfer in the first cycle after the synchronized reset ends
+  bool checked = false;
+  bench.add_monitor([&] {
+    if (!bench.first_cycle_out_of_reset() || checked) return;
+    checked = true;
+    if (!top.apb_pready)
+      fail("APB access phase in the first cycle after the synchronized reset ends (%d rising edges after rst_n "
+           "rose): PREADY low",
+           Bench::kSyncEdges);
+#if defined(SPB_BUILD_INLINE)
+    if (!top.axis_in_tvalid) fail("harness: burst beat not offered in the first cycle after reset");
+    if (!top.axis_in_tready) fail("burst header beat offered in the first cycle after reset: TREADY low");
+#else
+    if (!top.axi_rready) fail("first cycle after reset: RREADY low, a read response would not be accepted");
+    if (!top.axi_bready) fail("first cycle after reset: BREADY low, a write response would not be accepted");
+#endif
+  });
+  bench.step();
+  if (!bench.in_reset()) fail("harness: out of reset one edge after rst_n rose");
+  while (bench.in_reset()) bench.step();
+  bench.step();
+  if (!checked) fail("harness: the first cycle after reset was not observed");
+  if (apb.busy() || apb.last().error || apb.last().rdata != SPB_ID_VALUE)
+    fail("APB read of ID in the first cycle after reset: busy %d error %d data 0x%08x", int(apb.busy()),
+         int(apb.last().error), apb.last().rdata);
+#if defined(SPB_BUILD_INLINE)
+  bench.source().offer_in_reset = false;
+  bench.source().traffic = Traffic();
+#endif
+
+  // The probe job, if taken, is lost in this reset
+  reset_mid_cycle(bench, env, 3);
+  check_idle_registers(env, "after reset");
+
+  // Reset in the access phase of a register write: the write is lost
+  apb.start(true, SPB_IRQ_ENABLE, SPB_IRQ_MASK_ALL, true);
+  bench.step();
+  reset_mid_cycle(bench, env, bench.range(1, 4));
+  check_idle_registers(env, "after reset in an APB write");
+
+  // Reset in the wait states of an EDGE_DATA access
+  env.slot_write(1, SPB_SLOT_EDGE_PTR, 5);
+  apb.start(true, reg::slot(1, SPB_SLOT_EDGE_DATA), 0x12345, true);
+  bench.step(2);
+  reset_mid_cycle(bench, env, bench.range(1, 4));
+  check_idle_registers(env, "after reset in an EDGE_DATA write");
+
+  // Reset in a validation of the largest table
+  env.write_profile(2, case_profile("gf64_n682_w4"));
+  env.slot_write(2, SPB_SLOT_CMD, SPB_SLOT_CMD_VALIDATE);
+  bench.step(bench.range(5, 60));
+  if (apb.rd(SPB_VALIDATE_DONE) & 4) fail("validation of 2,728 edges ended too early to be cut by reset");
+  reset_mid_cycle(bench, env, bench.range(1, 4));
+  check_idle_registers(env, "after reset in a validation");
+
+  // Normal operation afterwards
+  env.load(2, case_profile("small64"));
+  env.clear_w1c();
+
+  // Reset with jobs in flight; they are lost without completions
+  env.load(0, case_profile("small64"));
+  env.enable();
+  if (kOffload) env.setup_ring(0, 4, 5);
+  small_jobs(bench, env, 6, 0x200);
+  {
+    const uint64_t start = bench.cycle();
+    while (env.sb.accepted() < 2 || env.sb.completed() < 1) {
+      if (bench.cycle() - start > env.job_limit)
+        fail("reset under traffic: job not accepted and completed within %llu cycles",
+             (unsigned long long)env.job_limit);
+      bench.step();
+    }
+  }
+  reset_mid_cycle(bench, env, bench.range(1, 6));
+  check_idle_registers(env, "after reset with jobs in flight");
+
+  // Jobs run normally after a reset under traffic
+  env.load(0, case_profile("small64"));
+  env.enable();
+  if (kOffload) env.setup_ring(0, 4, 5);
+  small_jobs(bench, env, 4, 0x300);
+  env.drain(env.job_limit, "jobs after reset under traffic");
+  env.check_counters();
+}
