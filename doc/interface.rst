@@ -250,7 +250,10 @@ No   Cause           Rule
 
 All registers are 32 bits wide at word-aligned byte addresses. Reserved bits read as
 zero and ignore writes. Byte strobes are ignored: every write writes the whole register.
-An access to an unmapped address completes with PSLVERR, reads returning zero. PREADY is
+An access to an unmapped or unaligned address completes with PSLVERR, reads returning
+zero. Writes to read-only registers are ignored without PSLVERR, and write-only
+registers (ABORT, CMD) read as zero. irq follows IRQ_STATUS & IRQ_ENABLE in the cycle
+after the write that changes either. PREADY is
 low while reset is asserted and until the synchronized reset ends. Accesses complete
 with no wait state, except EDGE_DATA accesses, which wait for the edge-table RAM (up to
 four cycles).
@@ -265,8 +268,8 @@ Offset  Name            Access  Reset        Description
 ======  ==============  ======  ===========  =========================================
 0x000   ID              RO      0x53504231   Block identifier
 0x004   VERSION         RO      see below    [15:0] version 0x0100, [16] 1 in Offload
-0x008   CTRL            RW      0            [0] ENABLE: accept new jobs
-0x00C   STATUS          RO      0            [0] IDLE, [15:8] jobs in flight
+0x008   CTRL            RW      1            [0] ENABLE: accept new jobs
+0x00C   STATUS          RO      1            [0] IDLE, [15:8] jobs in flight
 0x010   IRQ_STATUS      W1C     0            Interrupt causes (Section 3.4)
 0x014   IRQ_ENABLE      RW      0            Enable per cause
 0x018   SHADOW_FREE     W1C     0            [7:0] one bit per slot
@@ -480,7 +483,9 @@ Bits    Field        Meaning
 The burst holds ceil(llr_count / 8) beats. The LLRs of a partial last beat are taken from
 its low bytes, and the other bytes are ignored. The job is accepted when its header beat
 is accepted. A burst whose TLAST comes on another beat than the header announces, or
-whose llr_count differs from (N - P(RV)).m for the slot's active copy, completes as
+whose llr_count differs from (N - P(RV)).m for the slot's active copy (the count of
+LLRs actually received is compared with llr_count to the LLR, not only to the beat),
+completes as
 ABORTED with cause LENGTH, and the rest of the burst up to TLAST is accepted and dropped.
 The BURST_ERROR interrupt cause is raised.
 
@@ -582,8 +587,15 @@ The block has one clock domain and one reset. rst_n is asserted asynchronously a
 deasserted through a synchronizer, so the logic leaves reset on the second rising edge of
 clk after rst_n rises. While rst_n is low and until then, no port accepts a transfer:
 apb_pready, axis_in_tready, axi_arvalid, axi_awvalid, axi_wvalid, axi_rready,
-axi_bready and axis_out_tvalid are low, and irq is low. The first APB access, burst
-beat or AXI response is accepted in the first cycle after the synchronized reset ends.
+axi_bready and axis_out_tvalid are low, and irq is low.
+
+The first cycle after the synchronized reset ends is the first in which a port samples
+its inputs. An APB setup phase in that cycle completes in the next cycle without wait
+states, and so does an access that a manager held across the reset. A burst beat
+offered in that cycle is accepted in it (CTRL.ENABLE resets to 1), so a burst that
+arrives right after reset is accepted and completes as BAD_PROFILE with cause
+NOT_COMMITTED. axi_rready and axi_bready are high from that cycle on whenever the DMA
+can take a response, which includes every cycle in which nothing is outstanding.
 
 Reset clears every register, ring index, reference count, lock and queue. RAM contents
 are not reset, so after reset every profile copy is DIRTY and uncommitted, every HARQ

@@ -173,7 +173,7 @@ module spb_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_enable_q <= 1'b0;
+      ctrl_enable_q <= 1'b1;
       irq_enable_q  <= '0;
     end else begin
       if (local_write_to(REG_CTRL)) begin

@@ -21,7 +21,7 @@ void check_idle_registers(Env& env, const char* when) {
     uint32_t addr;
     const char* name;
     uint32_t value;
-  } regs[] = {{SPB_CTRL, "CTRL", 0},
+  } regs[] = {{SPB_CTRL, "CTRL", SPB_CTRL_ENABLE},
               {SPB_STATUS, "STATUS", SPB_STATUS_IDLE},
               {SPB_IRQ_STATUS, "IRQ_STATUS", 0},
               {SPB_IRQ_ENABLE, "IRQ_ENABLE", 0},
@@ -85,10 +85,8 @@ SPB_TEST(reset_first_cycle, 4000000) {
   bench.add_monitor([&] {
     if (!bench.first_cycle_out_of_reset() || checked) return;
     checked = true;
-    if (!top.apb_pready)
-      fail("APB access phase in the first cycle after the synchronized reset ends (%d rising edges after rst_n "
-           "rose): PREADY low",
-           Bench::kSyncEdges);
+    // An access held across reset is sampled in this cycle and completes in the next
+    if (top.apb_pready) fail("APB access held across reset completed before the design sampled its setup phase");
 #if defined(SPB_BUILD_INLINE)
     if (!top.axis_in_tvalid) fail("harness: burst beat not offered in the first cycle after reset");
     if (!top.axis_in_tready) fail("burst header beat offered in the first cycle after reset: TREADY low");
@@ -100,10 +98,10 @@ SPB_TEST(reset_first_cycle, 4000000) {
   bench.step();
   if (!bench.in_reset()) fail("harness: out of reset one edge after rst_n rose");
   while (bench.in_reset()) bench.step();
-  bench.step();
+  bench.step(2);
   if (!checked) fail("harness: the first cycle after reset was not observed");
   if (apb.busy() || apb.last().error || apb.last().rdata != SPB_ID_VALUE)
-    fail("APB read of ID in the first cycle after reset: busy %d error %d data 0x%08x", int(apb.busy()),
+    fail("APB read of ID held across reset, not done in the second cycle: busy %d error %d data 0x%08x", int(apb.busy()),
          int(apb.last().error), apb.last().rdata);
 #if defined(SPB_BUILD_INLINE)
   bench.source().offer_in_reset = false;

@@ -32,7 +32,8 @@ Score::Score(const Bench* bench) : bench_(bench) {
 
 void Score::reset() {
   for (auto& m : slot) m.reset();
-  ctrl_ = irq_enable_ = irq_status_ = shadow_free_ = validate_done_ = 0;
+  ctrl_ = SPB_CTRL_ENABLE;
+  irq_enable_ = irq_status_ = shadow_free_ = validate_done_ = 0;
   accepted_ = completed_ = error_info_ = 0;
   shadow_free_next_ = 0;
   abort_next_ = false;
