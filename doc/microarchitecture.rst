@@ -70,9 +70,12 @@ code takes 3 pages, so many of its frames fit.
 
 When a job reaches the core, the scheduler allocates its pages (waiting while too few
 are free) and a frame identifier, and starts the former. The former builds the log and
-antilog tables of the frame's polynomial in q - 1 cycles, writes the inverse table of
-the frame, and then turns the combined LLR stream into channel messages at eight symbols
-in parallel, one symbol per lane every n_m + 1 cycles. It writes each channel message to
+antilog tables of the frame's polynomial in q - 1 cycles while it already takes the
+combined LLR stream, then sends the frame's inverse table as (a, inverse) pairs in
+ascending order of a. It turns the LLR stream into channel messages at eight symbols
+in parallel, one symbol per lane every n_m + 1 cycles. A shared front end computes the
+hard bits, the half costs and the two sorted half lists at one symbol per cycle, and
+each lane runs the pop-push sorter. It writes each channel message to
 the message memory and entry 0's symbol to the frame's decision buffer as the initial
 decision. A staged frame enters a decoding slot as soon as one is free.
 
@@ -175,3 +178,65 @@ The message memory is larger than the first estimate of about 1.3 Mbit because t
 largest frame within the profile limits (GF(64), N = 682, column weight 4, n_m = 32)
 needs 6,820 words on its own, and a frame of the test code must still be able to stage
 beside two large frames of 4,092 and 3,072 words.
+
+5. Encoder
+==========
+
+The encoder of the Offload build takes one job at a time. It takes the information bits,
+scans the copy's edge table once in stored order, solves the parity columns in column
+order and then streams the codeword. A job whose copy is bad or not encodable takes no
+information beats and reads no edge table. It releases its copy at once and completes
+as BAD_PROFILE without a codeword.
+
+5.1 Streams
+-----------
+
+Information bits and the codeword move in 128-bit beats, the AXI data width. Stream bit
+b is bit b mod 128 of beat b / 128, and stream bit j.m + i is bit i of symbol j. Bits
+past K.m in the last information beat are ignored. Bits past (N - P(RV)).m in the last
+codeword beat are zero, and the beat carries the last flag.
+
+5.2 Arithmetic
+--------------
+
+Let pi(r) be the pivot column of row r and p(j) the pivot row of parity column j. The
+scan pass leaves each row with the accumulator
+
+  acc(r) = h(r, pi(r))^-1 . (sum over the information edges of r of h(r, v).c(v))
+
+and each parity edge (r, j) with j other than pi(r) with the scaled coefficient
+g(r, j) = h(r, j).h(r, pi(r))^-1. The solve pass takes j = K to N - 1 and sets
+c(j) = acc(p(j)), then acc(r) = acc(r) + g(r, j).c(j) for every other row r of column
+j. Every other parity column of row p(j) is smaller than j and has already been added,
+so c(j) is the value of Section 8 of the Decoding Algorithm.
+
+5.3 Tables
+----------
+
+The scan pass writes the tables below and the solve pass reads them.
+
+=====================  ========================  ======================================
+Table                  Organization              Access
+=====================  ========================  ======================================
+Information symbols    86 words x 8 symbols      one read per edge in the scan
+Column table           512 x 33 bits             pivot row, pivot edge and its link,
+                                                 one read per parity column
+Edge table             2,728 x 29 bits           row, scaled coefficient and link of
+                                                 every parity edge outside the pivot
+Accumulators           512 x 8 bits, registers   pivot read and one push per cycle
+Codeword buffer        32 x 128 bits             information beats, then parity
+=====================  ========================  ======================================
+
+A one-port RAM cannot read the pivot row and update a second row in one cycle, so the
+accumulators are registers. A push is an exclusive OR in place with a decoded row
+enable, and the pivot row is read through a two-stage multiplexer. A push to a row
+whose read is in flight is added to the read copy as well.
+
+5.4 Timing
+----------
+
+The scan takes one edge per cycle. A parity column of weight w takes max(1, w - 1)
+cycles in the solve pass, so the weight-2 columns of the E2RC structure take one cycle
+each. A test-code job takes 703 cycles back to back. The field tables are rebuilt only
+when a job's field or polynomial differs from the previous job's, which adds about 30
+cycles for GF(64) and about 210 for GF(256).

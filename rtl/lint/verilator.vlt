@@ -76,3 +76,34 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_enc_scan.sv" -match "*'take_edge'*"
 // Encoder package
 // The package serves every encoder module, and each one uses only part of it.
 lint_off -rule UNUSEDPARAM -file "*/spb_enc_pkg.sv"
+
+// Burst header
+// Bits 47:39 of the burst header are reserved and ignored.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_burst_fe.sv" -match "*'header'*"
+
+// Output packet header
+// The packet header takes the tag, slot and generation from the job record.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_out_packet.sv" -match "*'res_job'*"
+
+// DMA write address
+// Write commands start on a 16-byte boundary, so address bits 3:0 are not read.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_dma_wr_chan.sv" -match "*'cmd_addr'*"
+
+// Completion queue
+// Tag and sequence number of a completion are already in its queue entry from
+// the acceptance; the bound checker compares them.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_ring_cq.sv" -match "*'cpl'*"
+
+// Offload results
+// The output address table is indexed by the low sequence bits of the jobs in
+// flight, output buffers start on 16-byte boundaries, and the completion takes
+// only its own fields from the job record.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_cpl.sv" -match "*'acc_seq'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_cpl.sv" -match "*'acc_out_addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_cpl.sv" -match "*'core_res_job'*"
+
+// Offload job queue
+// The queue keeps the input and HARQ addresses and the length of a descriptor;
+// its other fields travel in the job record, and the output address is held
+// by the result path.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_seq.sv" -match "*'job_desc'*"
