@@ -1,0 +1,48 @@
+// =============================================================================
+// spb_harq_ctl_checker.sv : assertions of the HARQ process locks
+// =============================================================================
+
+module spb_harq_ctl_checker
+  import spb_pkg::*;
+(
+  input  logic                clk,
+  input  logic                rst_n,
+  input  logic                lock_grant,
+  input  logic [HARQ_W-1:0]   lock_proc,
+  input  logic                wb_begin,
+  input  logic [HARQ_W-1:0]   wb_proc,
+  input  logic                rel_valid,
+  input  logic [HARQ_W-1:0]   rel_proc,
+  input  logic [NUM_HARQ-1:0] lock_q
+);
+
+  logic [NUM_HARQ-1:0] locked;
+
+  assign locked = lock_q;
+
+  a_grant_free: assert property (@(posedge clk) disable iff (!rst_n)
+    lock_grant |-> !locked[lock_proc]);
+
+  a_grant_takes: assert property (@(posedge clk) disable iff (!rst_n)
+    lock_grant |=> locked[$past(lock_proc)]);
+
+  a_release_held: assert property (@(posedge clk) disable iff (!rst_n)
+    rel_valid |-> locked[rel_proc]);
+
+  a_release_frees: assert property (@(posedge clk) disable iff (!rst_n)
+    rel_valid |=> !locked[$past(rel_proc)]);
+
+  a_write_held: assert property (@(posedge clk) disable iff (!rst_n)
+    wb_begin |-> locked[wb_proc]);
+
+  // Checked from the second edge in reset, once the reset has been applied
+  logic reset_held_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_held_q <= !rst_n;
+  end
+
+  a_reset_free: assert property (@(posedge clk)
+    !rst_n && reset_held_q |-> locked == '0);
+
+endmodule

@@ -1,0 +1,65 @@
+// =============================================================================
+// spb_offload_io_checker.sv : assertions of the Offload I/O block
+// =============================================================================
+
+module spb_offload_io_checker
+  import spb_pkg::*;
+(
+  input  logic                                clk,
+  input  logic                                rst_n,
+  input  logic                                core_job_valid,
+  input  logic                                core_job_ready,
+  input  spb_job_t                            core_job,
+  input  logic                                core_llr_valid,
+  input  logic                                core_llr_ready,
+  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data,
+  input  logic                                core_llr_last,
+  input  logic                                core_llr_abort,
+  input  spb_cause_e                          core_llr_cause,
+  input  logic                                accepted_inc,
+  input  logic                                completed_inc
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Checked from the second edge in reset, once the reset has been applied
+  logic reset_held_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_held_q <= !rst_n;
+  end
+
+  a_reset_quiet: assert property (@(posedge clk)
+    !rst_n && reset_held_q |-> !core_job_valid && !core_llr_valid);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    core_job_valid && !core_job_ready |=> core_job_valid && $stable(core_job));
+
+  a_llr_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    core_llr_valid && !core_llr_ready |=> core_llr_valid && $stable(core_llr_data) && $stable(core_llr_last)
+                                          && $stable(core_llr_abort) && $stable(core_llr_cause));
+
+  a_abort_last: assert property (@(posedge clk) disable iff (!rst_n)
+    core_llr_valid && core_llr_abort |-> core_llr_last);
+
+  // ---------------------------------------------------------------------------
+  // One record per accepted job
+  // ---------------------------------------------------------------------------
+  logic [SEQ_W:0] in_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + (SEQ_W + 1)'(accepted_inc) - (SEQ_W + 1)'(completed_inc);
+    end
+  end
+
+  a_record_of_job: assert property (@(posedge clk) disable iff (!rst_n)
+    completed_inc |-> in_flight_q != '0 || accepted_inc);
+
+endmodule

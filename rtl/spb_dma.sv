@@ -1,0 +1,450 @@
+// =============================================================================
+// spb_dma.sv : AXI4 manager with read and write channels
+// =============================================================================
+
+// Every read and write uses ID 0, so data and responses return in request
+// order and small order queues route them to their channels. Read data and
+// write responses are always accepted, so an error never stalls the bus.
+module spb_dma
+  import spb_pkg::*;
+#(
+  parameter int NR             = 3,
+  parameter int NW             = 3,
+  parameter int LEN_W          = 16,
+  parameter int RD_DEPTH [NR]  = '{default: 32},
+  parameter int WR_DEPTH       = 16,
+  parameter int MAX_READS      = 8,
+  parameter int MAX_WRITES     = 8
+) (
+  input  logic                              clk,
+  input  logic                              rst_n,
+
+  // Read channels
+  input  logic [NR-1:0]                     rd_cmd_valid,
+  output logic [NR-1:0]                     rd_cmd_ready,
+  input  logic [NR-1:0][AXI_AW-1:0]         rd_cmd_addr,
+  input  logic [NR-1:0][LEN_W-1:0]          rd_cmd_len,
+  output logic [NR-1:0]                     rd_valid,
+  input  logic [NR-1:0]                     rd_ready,
+  output logic [NR-1:0][AXIS_DW-1:0]        rd_data,
+  output logic [NR-1:0]                     rd_last,
+  output logic [NR-1:0]                     rd_err,
+
+  // Write channels
+  input  logic [NW-1:0]                     wr_cmd_valid,
+  output logic [NW-1:0]                     wr_cmd_ready,
+  input  logic [NW-1:0][AXI_AW-1:0]         wr_cmd_addr,
+  input  logic [NW-1:0][LEN_W-1:0]          wr_cmd_len,
+  input  logic [NW-1:0]                     wr_valid,
+  output logic [NW-1:0]                     wr_ready,
+  input  logic [NW-1:0][AXIS_DW-1:0]        wr_data,
+  output logic [NW-1:0]                     wr_done,
+  output logic [NW-1:0]                     wr_err,
+
+  // AXI4 write address
+  output logic [AXI_IDW-1:0]                axi_awid,
+  output logic [AXI_AW-1:0]                 axi_awaddr,
+  output logic [7:0]                        axi_awlen,
+  output logic [2:0]                        axi_awsize,
+  output logic [1:0]                        axi_awburst,
+  output logic [3:0]                        axi_awcache,
+  output logic [2:0]                        axi_awprot,
+  output logic                              axi_awvalid,
+  input  logic                              axi_awready,
+
+  // Write data
+  output logic [AXI_DW-1:0]                 axi_wdata,
+  output logic [AXI_DW/8-1:0]               axi_wstrb,
+  output logic                              axi_wlast,
+  output logic                              axi_wvalid,
+  input  logic                              axi_wready,
+
+  // Write response
+  input  logic [AXI_IDW-1:0]                axi_bid,
+  input  logic [1:0]                        axi_bresp,
+  input  logic                              axi_bvalid,
+  output logic                              axi_bready,
+
+  // Read address
+  output logic [AXI_IDW-1:0]                axi_arid,
+  output logic [AXI_AW-1:0]                 axi_araddr,
+  output logic [7:0]                        axi_arlen,
+  output logic [2:0]                        axi_arsize,
+  output logic [1:0]                        axi_arburst,
+  output logic [3:0]                        axi_arcache,
+  output logic [2:0]                        axi_arprot,
+  output logic                              axi_arvalid,
+  input  logic                              axi_arready,
+
+  // Read data
+  input  logic [AXI_IDW-1:0]                axi_rid,
+  input  logic [AXI_DW-1:0]                 axi_rdata,
+  input  logic [1:0]                        axi_rresp,
+  input  logic                              axi_rlast,
+  input  logic                              axi_rvalid,
+  output logic                              axi_rready
+);
+
+  localparam int RCW = NR > 1 ? $clog2(NR) : 1;
+  localparam int WCW = NW > 1 ? $clog2(NW) : 1;
+  localparam int ROW = $clog2(MAX_READS);
+  localparam int WOW = $clog2(MAX_WRITES);
+
+  localparam logic [2:0] AXSIZE_16 = 3'd4;
+  localparam logic [1:0] BURST_INC = 2'b01;
+  localparam logic [3:0] CACHE_BUF = 4'b0011;
+
+  typedef logic [RCW-1:0] rch_t;
+  typedef logic [WCW-1:0] wch_t;
+  typedef logic [ROW-1:0] ro_ptr_t;
+  typedef logic [ROW:0]   ro_cnt_t;
+  typedef logic [WOW-1:0] wo_ptr_t;
+  typedef logic [WOW:0]   wo_cnt_t;
+
+  localparam ro_cnt_t READS_FULL  = ro_cnt_t'(MAX_READS);
+  localparam wo_cnt_t WRITES_FULL = wo_cnt_t'(MAX_WRITES);
+
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign axi_arid    = '0;
+  assign axi_arsize  = AXSIZE_16;
+  assign axi_arburst = BURST_INC;
+  assign axi_arcache = CACHE_BUF;
+  assign axi_arprot  = '0;
+  assign axi_awid    = '0;
+  assign axi_awsize  = AXSIZE_16;
+  assign axi_awburst = BURST_INC;
+  assign axi_awcache = CACHE_BUF;
+  assign axi_awprot  = '0;
+  assign axi_wstrb   = '1;
+  assign axi_rready  = live_q;
+  assign axi_bready  = live_q;
+
+  // ---------------------------------------------------------------------------
+  // Read channels
+  // ---------------------------------------------------------------------------
+  logic [NR-1:0]             rreq_valid;
+  logic [NR-1:0]             rreq_ready;
+  logic [NR-1:0][AXI_AW-1:0] rreq_addr;
+  logic [NR-1:0][7:0]        rreq_len;
+  logic [NR-1:0]             rbeat_valid;
+  logic                      r_err;
+
+  // Any response other than OKAY, or one with another ID, counts as an error.
+  assign r_err = axi_rresp != 2'b00 || axi_rid != '0;
+
+  for (genvar c = 0; c < NR; c++) begin : g_rd
+    spb_dma_rd_chan #(
+      .DEPTH (RD_DEPTH[c]),
+      .LEN_W (LEN_W)
+    ) u_chan (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd_valid  (rd_cmd_valid[c]),
+      .cmd_ready  (rd_cmd_ready[c]),
+      .cmd_addr   (rd_cmd_addr[c]),
+      .cmd_len    (rd_cmd_len[c]),
+      .req_valid  (rreq_valid[c]),
+      .req_ready  (rreq_ready[c]),
+      .req_addr   (rreq_addr[c]),
+      .req_len    (rreq_len[c]),
+      .beat_valid (rbeat_valid[c]),
+      .beat_data  (axi_rdata),
+      .beat_err   (r_err),
+      .out_valid  (rd_valid[c]),
+      .out_ready  (rd_ready[c]),
+      .out_data   (rd_data[c]),
+      .out_last   (rd_last[c]),
+      .out_err    (rd_err[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read address, round robin
+  // ---------------------------------------------------------------------------
+  rch_t                   ar_rr_q;
+  rch_t                   ar_pick;
+  logic                   ar_any;
+  logic                   ar_load;
+  logic [ROW:0]           rorder_count_q;
+  logic [ROW-1:0]         rorder_wr_q;
+  logic [ROW-1:0]         rorder_rd_q;
+  rch_t [MAX_READS-1:0]   rorder_q;
+  logic                   r_fire;
+  logic                   r_end;
+
+  always_comb begin
+    rch_t c;
+    ar_any  = 1'b0;
+    ar_pick = ar_rr_q;
+    for (int k = NR - 1; k >= 0; k--) begin
+      c = rch_t'(unsigned'((int'(ar_rr_q) + k) % NR));
+      if (rreq_valid[c]) begin
+        ar_any  = 1'b1;
+        ar_pick = c;
+      end
+    end
+  end
+
+  assign ar_load = ar_any && (!axi_arvalid || axi_arready) && rorder_count_q != READS_FULL;
+
+  always_comb begin
+    rreq_ready = '0;
+    rreq_ready[ar_pick] = ar_load;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_arvalid <= 1'b0;
+      ar_rr_q     <= '0;
+    end else if (ar_load) begin
+      axi_arvalid <= 1'b1;
+      ar_rr_q     <= ar_pick == rch_t'(NR - 1) ? '0 : ar_pick + rch_t'(1);
+    end else if (axi_arready) begin
+      axi_arvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      axi_araddr <= rreq_addr[ar_pick];
+      axi_arlen  <= rreq_len[ar_pick];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data routing
+  // ---------------------------------------------------------------------------
+  assign r_fire = axi_rvalid && axi_rready && rorder_count_q != '0;
+  assign r_end  = r_fire && axi_rlast;
+
+  always_comb begin
+    rbeat_valid = '0;
+    rbeat_valid[rorder_q[rorder_rd_q]] = r_fire;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rorder_count_q <= '0;
+      rorder_wr_q    <= '0;
+      rorder_rd_q    <= '0;
+    end else begin
+      if (ar_load) begin
+        rorder_wr_q <= rorder_wr_q + ro_ptr_t'(1);
+      end
+      if (r_end) begin
+        rorder_rd_q <= rorder_rd_q + ro_ptr_t'(1);
+      end
+      rorder_count_q <= rorder_count_q + ro_cnt_t'(ar_load) - ro_cnt_t'(r_end);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      rorder_q[rorder_wr_q] <= ar_pick;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write channels
+  // ---------------------------------------------------------------------------
+  logic [NW-1:0]             wreq_valid;
+  logic [NW-1:0]             wreq_ready;
+  logic [NW-1:0][AXI_AW-1:0] wreq_addr;
+  logic [NW-1:0][7:0]        wreq_len;
+  logic [NW-1:0]             wreq_last;
+  logic [NW-1:0]             w_pop;
+  logic [NW-1:0][AXI_DW-1:0] w_data;
+  logic [NW-1:0]             rsp_valid;
+  logic                      border_last;
+  logic                      b_err;
+
+  for (genvar c = 0; c < NW; c++) begin : g_wr
+    spb_dma_wr_chan #(
+      .DEPTH (WR_DEPTH),
+      .LEN_W (LEN_W)
+    ) u_chan (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (wr_cmd_valid[c]),
+      .cmd_ready (wr_cmd_ready[c]),
+      .cmd_addr  (wr_cmd_addr[c]),
+      .cmd_len   (wr_cmd_len[c]),
+      .in_valid  (wr_valid[c]),
+      .in_ready  (wr_ready[c]),
+      .in_data   (wr_data[c]),
+      .req_valid (wreq_valid[c]),
+      .req_ready (wreq_ready[c]),
+      .req_addr  (wreq_addr[c]),
+      .req_len   (wreq_len[c]),
+      .req_last  (wreq_last[c]),
+      .w_pop     (w_pop[c]),
+      .w_data    (w_data[c]),
+      .rsp_valid (rsp_valid[c]),
+      .rsp_err   (b_err),
+      .rsp_last  (border_last),
+      .done      (wr_done[c]),
+      .done_err  (wr_err[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write address, round robin
+  // ---------------------------------------------------------------------------
+  // W and B order entries are made at the AW handshake.
+  wch_t                  aw_rr_q;
+  wch_t                  aw_pick;
+  logic                  aw_any;
+  logic                  aw_load;
+  wch_t                  aw_chan_q;
+  logic                  aw_last_q;
+  logic                  aw_fire;
+  logic [WOW:0]          border_count_q;
+  logic [WOW-1:0]        border_wr_q;
+  logic [WOW-1:0]        border_rd_q;
+  wch_t [MAX_WRITES-1:0] border_chan_q;
+  logic [MAX_WRITES-1:0] border_last_q;
+  logic [WOW:0]          worder_count_q;
+  logic [WOW-1:0]        worder_wr_q;
+  logic [WOW-1:0]        worder_rd_q;
+  wch_t [MAX_WRITES-1:0] worder_chan_q;
+  logic [MAX_WRITES-1:0][7:0] worder_len_q;
+
+  always_comb begin
+    wch_t c;
+    aw_any  = 1'b0;
+    aw_pick = aw_rr_q;
+    for (int k = NW - 1; k >= 0; k--) begin
+      c = wch_t'(unsigned'((int'(aw_rr_q) + k) % NW));
+      if (wreq_valid[c]) begin
+        aw_any  = 1'b1;
+        aw_pick = c;
+      end
+    end
+  end
+
+  assign aw_fire = axi_awvalid && axi_awready;
+  assign aw_load = aw_any && (!axi_awvalid || axi_awready)
+                && border_count_q + wo_cnt_t'(axi_awvalid) < WRITES_FULL;
+
+  always_comb begin
+    wreq_ready = '0;
+    wreq_ready[aw_pick] = aw_load;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_awvalid <= 1'b0;
+      aw_rr_q     <= '0;
+    end else if (aw_load) begin
+      axi_awvalid <= 1'b1;
+      aw_rr_q     <= aw_pick == wch_t'(NW - 1) ? '0 : aw_pick + wch_t'(1);
+    end else if (axi_awready) begin
+      axi_awvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      axi_awaddr <= wreq_addr[aw_pick];
+      axi_awlen  <= wreq_len[aw_pick];
+      aw_chan_q  <= aw_pick;
+      aw_last_q  <= wreq_last[aw_pick];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write data
+  // ---------------------------------------------------------------------------
+  logic [7:0] w_count_q;
+  wch_t       w_chan;
+  logic       w_fire;
+  logic       w_end;
+
+  assign w_chan     = worder_chan_q[worder_rd_q];
+  assign axi_wvalid = worder_count_q != '0;
+  assign axi_wdata  = w_data[w_chan];
+  assign axi_wlast  = w_count_q == worder_len_q[worder_rd_q];
+  assign w_fire     = axi_wvalid && axi_wready;
+  assign w_end      = w_fire && axi_wlast;
+
+  always_comb begin
+    w_pop = '0;
+    w_pop[w_chan] = w_fire;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_count_q      <= '0;
+      worder_count_q <= '0;
+      worder_wr_q    <= '0;
+      worder_rd_q    <= '0;
+    end else begin
+      if (w_end) begin
+        w_count_q <= '0;
+      end else if (w_fire) begin
+        w_count_q <= w_count_q + 8'd1;
+      end
+      if (aw_fire) begin
+        worder_wr_q <= worder_wr_q + wo_ptr_t'(1);
+      end
+      if (w_end) begin
+        worder_rd_q <= worder_rd_q + wo_ptr_t'(1);
+      end
+      worder_count_q <= worder_count_q + wo_cnt_t'(aw_fire) - wo_cnt_t'(w_end);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      worder_chan_q[worder_wr_q] <= aw_chan_q;
+      worder_len_q[worder_wr_q]  <= axi_awlen;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write responses
+  // ---------------------------------------------------------------------------
+  logic b_fire;
+
+  assign b_fire      = axi_bvalid && axi_bready && border_count_q != '0;
+  assign b_err       = axi_bresp != 2'b00 || axi_bid != '0;
+  assign border_last = border_last_q[border_rd_q];
+
+  always_comb begin
+    rsp_valid = '0;
+    rsp_valid[border_chan_q[border_rd_q]] = b_fire;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      border_count_q <= '0;
+      border_wr_q    <= '0;
+      border_rd_q    <= '0;
+    end else begin
+      if (aw_fire) begin
+        border_wr_q <= border_wr_q + wo_ptr_t'(1);
+      end
+      if (b_fire) begin
+        border_rd_q <= border_rd_q + wo_ptr_t'(1);
+      end
+      border_count_q <= border_count_q + wo_cnt_t'(aw_fire) - wo_cnt_t'(b_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      border_chan_q[border_wr_q] <= aw_chan_q;
+      border_last_q[border_wr_q] <= aw_last_q;
+    end
+  end
+
+endmodule

@@ -1,0 +1,90 @@
+// =============================================================================
+// spb_harq_ctl.sv : HARQ process locks, identity and validity
+// =============================================================================
+
+// A lock request may be withdrawn until it is granted. The identity of a
+// process is checked in the grant cycle and updated when the holder releases
+// the lock.
+module spb_harq_ctl
+  import spb_pkg::*;
+(
+  input  logic                clk,
+  input  logic                rst_n,
+
+  // Lock request
+  input  logic                lock_req,
+  input  logic [HARQ_W-1:0]   lock_proc,
+  input  logic [SLOT_W-1:0]   lock_slot,
+  input  logic [GEN_W-1:0]    lock_gen,
+  input  logic                lock_new_data,
+  output logic                lock_free,
+  output logic                lock_grant,
+  output logic                lock_erase,
+
+  // Write-back of the holder has begun
+  input  logic                wb_begin,
+  input  logic [HARQ_W-1:0]   wb_proc,
+
+  // Release by the holder
+  input  logic                rel_valid,
+  input  logic [HARQ_W-1:0]   rel_proc,
+  input  logic                rel_ok
+);
+
+  logic [NUM_HARQ-1:0]              lock_q;
+  logic [NUM_HARQ-1:0]              begun_q;
+  logic [NUM_HARQ-1:0]              valid_q;
+  logic [NUM_HARQ-1:0][SLOT_W-1:0]  slot_q;
+  logic [NUM_HARQ-1:0][GEN_W-1:0]   gen_q;
+  logic [NUM_HARQ-1:0][SLOT_W-1:0]  hold_slot_q;
+  logic [NUM_HARQ-1:0][GEN_W-1:0]   hold_gen_q;
+
+  logic match;
+
+  assign match      = valid_q[lock_proc] && slot_q[lock_proc] == lock_slot && gen_q[lock_proc] == lock_gen;
+  assign lock_free  = !lock_q[lock_proc];
+  assign lock_grant = lock_req && lock_free;
+  assign lock_erase = !lock_new_data && !match;
+
+  // ---------------------------------------------------------------------------
+  // Per process state
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q  <= '0;
+      begun_q <= '0;
+      valid_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_HARQ; p++) begin
+        if (lock_grant && lock_proc == HARQ_W'(unsigned'(p))) begin
+          lock_q[p]  <= 1'b1;
+          begun_q[p] <= 1'b0;
+        end else if (rel_valid && rel_proc == HARQ_W'(unsigned'(p))) begin
+          lock_q[p]  <= 1'b0;
+          begun_q[p] <= 1'b0;
+          if (rel_ok) begin
+            valid_q[p] <= 1'b1;
+          end else if (begun_q[p] || (wb_begin && wb_proc == HARQ_W'(unsigned'(p)))) begin
+            valid_q[p] <= 1'b0;
+          end
+        end else if (wb_begin && wb_proc == HARQ_W'(unsigned'(p))) begin
+          begun_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_HARQ; p++) begin
+      if (lock_grant && lock_proc == HARQ_W'(unsigned'(p))) begin
+        hold_slot_q[p] <= lock_slot;
+        hold_gen_q[p]  <= lock_gen;
+      end
+      if (rel_valid && rel_ok && rel_proc == HARQ_W'(unsigned'(p))) begin
+        slot_q[p] <= hold_slot_q[p];
+        gen_q[p]  <= hold_gen_q[p];
+      end
+    end
+  end
+
+endmodule

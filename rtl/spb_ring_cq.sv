@@ -1,0 +1,303 @@
+// =============================================================================
+// spb_ring_cq.sv : per-ring completion queues and record writes
+// =============================================================================
+
+// Each ring holds an entry from the acceptance of a job to the write of its
+// record. Completions arrive in acceptance order across all rings, so the
+// next unfilled entry of the named ring is the one completed. Records leave
+// one at a time in ring order; a failed write keeps the record at the head
+// until software clears CPL_ERROR.
+module spb_ring_cq
+  import spb_pkg::*;
+(
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+
+  // Ring state from the registers
+  input  logic [NUM_RINGS-1:0][AXI_AW-5:0]      cq_line,       // CQ base [39:4]
+  input  logic [NUM_RINGS-1:0][RING_LOG2_MAX-1:0] cq_mask,
+  input  logic [NUM_RINGS-1:0][RING_LOG2_MAX-1:0] cq_head,
+  input  logic [NUM_RINGS-1:0]                  cq_stopped,
+  output logic [NUM_RINGS-1:0][RING_LOG2_MAX-1:0] cq_tail,
+  output logic [NUM_RINGS-1:0][$clog2(CQ_DEPTH):0] held,
+
+  // Acceptance
+  input  logic                                  acc_push,
+  input  logic [RING_W-1:0]                     acc_ring,
+  input  logic [TAG_W-1:0]                      acc_tag,
+  input  logic [SEQ_W-1:0]                      acc_seq,
+
+  // Completions
+  input  logic                                  cpl_valid,
+  input  spb_cpl_t                              cpl,
+
+  // Record writes
+  output logic                                  rec_cmd_valid,
+  input  logic                                  rec_cmd_ready,
+  output logic [AXI_AW-1:0]                     rec_cmd_addr,
+  output logic                                  rec_valid,
+  input  logic                                  rec_ready,
+  output logic [AXIS_DW-1:0]                    rec_data,
+  input  logic                                  rec_done,
+  input  logic                                  rec_err,
+  output logic                                  rec_written,
+  output logic                                  rec_failed,
+  output logic [RING_W-1:0]                     rec_ring,
+
+  // Software abort by ring and tag
+  input  logic                                  abort_valid,
+  input  logic [RING_W-1:0]                     abort_ring,
+  input  logic [TAG_W-1:0]                      abort_tag,
+  output logic                                  abort_hit,
+  output logic [SEQ_W-1:0]                      abort_seq
+);
+
+  localparam int QW = $clog2(CQ_DEPTH);
+
+  typedef logic [QW-1:0]            qptr_t;
+  typedef logic [$clog2(CQ_DEPTH):0] qcount_t;
+  typedef logic [RING_LOG2_MAX-1:0] idx_t;
+  typedef logic [RING_W-1:0]        ring_t;
+
+  // Entries from the head, modulo the queue size
+  function automatic qptr_t from_head(qptr_t at, qptr_t first);
+    return at - first;
+  endfunction
+
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [SEQ_W-1:0]  seq;
+    spb_op_e           op;
+    logic [SLOT_W-1:0] slot;
+    spb_status_e       status;
+    logic [ITER_W-1:0] iters;
+    logic [GEN_W-1:0]  gen;
+    spb_cause_e        cause;
+    logic              harq_erased;
+  } entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Queues
+  // ---------------------------------------------------------------------------
+  entry_t  [NUM_RINGS-1:0][CQ_DEPTH-1:0] entry_q;
+  logic    [NUM_RINGS-1:0][CQ_DEPTH-1:0] filled_q;
+  qptr_t   [NUM_RINGS-1:0]               head_q;
+  qptr_t   [NUM_RINGS-1:0]               tail_q;
+  qptr_t   [NUM_RINGS-1:0]               fill_q;
+  qcount_t [NUM_RINGS-1:0]               count_q;
+  logic                                  pop;
+  ring_t                                 pop_ring;
+
+  assign held = count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      fill_q  <= '0;
+      count_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (acc_push && acc_ring == ring_t'(unsigned'(r))) begin
+          tail_q[r] <= tail_q[r] + qptr_t'(1);
+        end
+        if (cpl_valid && cpl.ring == ring_t'(unsigned'(r))) begin
+          fill_q[r] <= fill_q[r] + qptr_t'(1);
+        end
+        if (pop && pop_ring == ring_t'(unsigned'(r))) begin
+          head_q[r] <= head_q[r] + qptr_t'(1);
+        end
+        count_q[r] <= count_q[r] + qcount_t'(acc_push && acc_ring == ring_t'(unsigned'(r)))
+                                 - qcount_t'(pop && pop_ring == ring_t'(unsigned'(r)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_push) begin
+      entry_q[acc_ring][tail_q[acc_ring]].tag    <= acc_tag;
+      entry_q[acc_ring][tail_q[acc_ring]].seq    <= acc_seq;
+      filled_q[acc_ring][tail_q[acc_ring]]       <= 1'b0;
+    end
+    if (cpl_valid) begin
+      filled_q[cpl.ring][fill_q[cpl.ring]]            <= 1'b1;
+      entry_q[cpl.ring][fill_q[cpl.ring]].op          <= cpl.op;
+      entry_q[cpl.ring][fill_q[cpl.ring]].slot        <= cpl.slot;
+      entry_q[cpl.ring][fill_q[cpl.ring]].status      <= cpl.status;
+      entry_q[cpl.ring][fill_q[cpl.ring]].iters       <= cpl.iters;
+      entry_q[cpl.ring][fill_q[cpl.ring]].gen         <= cpl.gen;
+      entry_q[cpl.ring][fill_q[cpl.ring]].cause       <= cpl.cause;
+      entry_q[cpl.ring][fill_q[cpl.ring]].harq_erased <= cpl.harq_erased;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion ring indices
+  // ---------------------------------------------------------------------------
+  idx_t [NUM_RINGS-1:0] cq_tail_q;
+  logic [NUM_RINGS-1:0] phase_q;
+  logic [NUM_RINGS-1:0] ready;
+
+  assign cq_tail = cq_tail_q;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ready[r] = count_q[r] != '0 && filled_q[r][head_q[r]] && !cq_stopped[r]
+              && ((cq_tail_q[r] + idx_t'(1)) & cq_mask[r]) != (cq_head[r] & cq_mask[r]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record writer, one record at a time, round robin
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    W_IDLE,
+    W_CMD,
+    W_DATA,
+    W_WAIT
+  } wr_state_e;
+
+  wr_state_e    wr_state_q;
+  ring_t        wr_ring_q;
+  ring_t        rr_q;
+  ring_t        pick;
+  logic         any;
+  logic         beat_q;
+  spb_cpl_rec_t record_q;
+  entry_t       head_entry;
+
+  always_comb begin
+    ring_t r;
+    any  = 1'b0;
+    pick = rr_q;
+    for (int k = NUM_RINGS - 1; k >= 0; k--) begin
+      r = ring_t'(unsigned'((int'(rr_q) + k) % NUM_RINGS));
+      if (ready[r]) begin
+        any  = 1'b1;
+        pick = r;
+      end
+    end
+  end
+
+  assign head_entry = entry_q[pick][head_q[pick]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_state_q <= W_IDLE;
+      rr_q       <= '0;
+      beat_q     <= 1'b0;
+      cq_tail_q  <= '0;
+      phase_q    <= '1;
+    end else begin
+      case (wr_state_q)
+        W_IDLE: begin
+          if (any) begin
+            wr_state_q <= W_CMD;
+            rr_q       <= pick + ring_t'(1);
+          end
+        end
+        W_CMD: begin
+          if (rec_cmd_ready) begin
+            wr_state_q <= W_DATA;
+            beat_q     <= 1'b0;
+          end
+        end
+        W_DATA: begin
+          if (rec_ready) begin
+            beat_q <= 1'b1;
+            if (beat_q) begin
+              wr_state_q <= W_WAIT;
+            end
+          end
+        end
+        W_WAIT: begin
+          if (rec_done) begin
+            wr_state_q <= W_IDLE;
+            if (!rec_err) begin
+              cq_tail_q[wr_ring_q] <= (cq_tail_q[wr_ring_q] + idx_t'(1)) & cq_mask[wr_ring_q];
+              if (((cq_tail_q[wr_ring_q] + idx_t'(1)) & cq_mask[wr_ring_q]) == '0) begin
+                phase_q[wr_ring_q] <= !phase_q[wr_ring_q];
+              end
+            end
+          end
+        end
+        default: begin
+          wr_state_q <= W_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_state_q == W_IDLE && any) begin
+      wr_ring_q                <= pick;
+      record_q                 <= '0;
+      record_q.tag             <= head_entry.tag;
+      record_q.status          <= head_entry.status;
+      record_q.iters           <= head_entry.iters;
+      record_q.gen             <= head_entry.gen;
+      record_q.cause           <= head_entry.cause;
+      record_q.harq_erased     <= head_entry.harq_erased;
+      record_q.op              <= head_entry.op;
+      record_q.slot            <= head_entry.slot;
+      record_q.seq             <= head_entry.seq;
+      record_q.phase           <= phase_q[pick];
+      rec_cmd_addr             <= {cq_line[pick] + (AXI_AW - 4)'(cq_tail_q[pick]), 4'b0000};
+    end
+  end
+
+  assign rec_cmd_valid = wr_state_q == W_CMD;
+  assign rec_valid     = wr_state_q == W_DATA;
+  assign rec_data      = beat_q ? record_q[2*AXIS_DW-1:AXIS_DW] : record_q[AXIS_DW-1:0];
+  assign pop           = wr_state_q == W_WAIT && rec_done && !rec_err;
+  assign pop_ring      = wr_ring_q;
+  assign rec_written   = pop;
+  assign rec_failed    = wr_state_q == W_WAIT && rec_done && rec_err;
+  assign rec_ring      = wr_ring_q;
+
+  // ---------------------------------------------------------------------------
+  // Abort search
+  // ---------------------------------------------------------------------------
+  // The oldest entry of the ring with the tag is the job named. A filled entry
+  // has its final status, so the abort then does nothing.
+  logic [CQ_DEPTH-1:0] match_q;
+  ring_t               search_ring_q;
+  logic                search_q;
+  qptr_t               found;
+  logic                found_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_q <= 1'b0;
+    end else begin
+      search_q <= abort_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (abort_valid) begin
+      search_ring_q <= abort_ring;
+      for (int i = 0; i < CQ_DEPTH; i++) begin
+        match_q[i] <= entry_q[abort_ring][i].tag == abort_tag
+                   && qcount_t'(from_head(qptr_t'(unsigned'(i)), head_q[abort_ring])) < count_q[abort_ring];
+      end
+    end
+  end
+
+  always_comb begin
+    qptr_t at;
+    found_any = 1'b0;
+    found     = '0;
+    for (int k = CQ_DEPTH - 1; k >= 0; k--) begin
+      at = head_q[search_ring_q] + qptr_t'(unsigned'(k));
+      if (match_q[at]) begin
+        found_any = 1'b1;
+        found     = at;
+      end
+    end
+  end
+
+  assign abort_hit = search_q && found_any && !filled_q[search_ring_q][found];
+  assign abort_seq = entry_q[search_ring_q][found].seq;
+
+endmodule
