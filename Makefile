@@ -11,7 +11,7 @@ ARGS   ?=
 YOSYS := TMPDIR=/tmp yosys
 
 .PHONY: all lint elab test mutants clean format-check
-.PHONY: model coverage formal synth pnr
+.PHONY: accuracy coverage formal synth pnr
 
 all: lint elab test
 
@@ -48,10 +48,24 @@ test:
 mutants:
 	cd $(ROOT) && $(PYTHON) dv/scripts/mutants.py run $(ARGS)
 
+# Fixed-point model against floating-point BP, 5,000 frames per point
+accuracy:
+	cd $(ROOT) && $(PYTHON) dv/scripts/accuracy.py --frames 5000
+
+# -----------------------------------------------------------------------------
+# Implementation
+# -----------------------------------------------------------------------------
+# UNIT=<module> runs one unit, otherwise both builds. The OpenROAD flow writes
+# into a build folder outside the repository (SYN_WORK, /tmp/spb_syn by default).
+UNIT ?=
+
+synth pnr:
+	cd $(ROOT) && syn/flow.sh $@ $(UNIT)
+
 # -----------------------------------------------------------------------------
 # Flows not yet in place
 # -----------------------------------------------------------------------------
-model coverage formal synth pnr:
+model coverage formal:
 	@echo "make $@: not available yet" >&2; exit 1
 
 # -----------------------------------------------------------------------------

@@ -154,26 +154,153 @@ module spb_inline
     .idle              (prof_idle)
   );
 
-  // Job path not yet connected
-  assign acc_valid        = 1'b0;
-  assign acc_slot         = '0;
-  assign acc_op           = OP_DECODE;
-  assign rel_valid        = '0;
-  assign rel_copy         = '0;
-  assign et_req_valid     = '0;
-  assign et_req_copy      = '0;
-  assign et_req_addr      = '0;
-  assign irq_evt          = '0;
-  assign accepted_inc     = 1'b0;
-  assign completed_inc    = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Burst input, HARQ and output packets
+  // ---------------------------------------------------------------------------
+  logic                                core_job_valid;
+  logic                                core_job_ready;
+  spb_job_t                            core_job;
+  spb_prof_hdr_t                       core_job_hdr;
+  spb_prof_derived_t                   core_job_derived;
+  logic                                core_llr_valid;
+  logic                                core_llr_ready;
+  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data;
+  logic                                core_llr_last;
+  logic                                core_llr_abort;
+  spb_cause_e                          core_llr_cause;
+  logic                                core_res_valid;
+  logic                                core_res_ready;
+  spb_job_t                            core_res_job;
+  spb_status_e                         core_res_status;
+  logic [ITER_W-1:0]                   core_res_iters;
+  spb_cause_e                          core_res_cause;
+  logic [LLR_CNT_W-1:0]                core_res_bits;
+  logic                                core_out_valid;
+  logic                                core_out_ready;
+  logic [AXIS_DW-1:0]                  core_out_data;
+  logic                                core_out_last;
+  logic                                core_abort_valid;
+  logic [SEQ_W-1:0]                    core_abort_seq;
+
+  spb_inline_io u_io (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .enable               (ctrl_enable),
+    .axis_in_tdata        (axis_in_tdata),
+    .axis_in_tuser        (axis_in_tuser),
+    .axis_in_tlast        (axis_in_tlast),
+    .axis_in_tvalid       (axis_in_tvalid),
+    .axis_in_tready       (axis_in_tready),
+    .axis_out_tdata       (axis_out_tdata),
+    .axis_out_tlast       (axis_out_tlast),
+    .axis_out_tvalid      (axis_out_tvalid),
+    .axis_out_tready      (axis_out_tready),
+    .acc_valid            (acc_valid),
+    .acc_ready            (acc_ready),
+    .acc_slot             (acc_slot),
+    .acc_op               (acc_op),
+    .acc_copy             (acc_copy),
+    .acc_gen              (acc_gen),
+    .acc_hdr              (acc_hdr),
+    .acc_derived          (acc_derived),
+    .acc_ok               (acc_ok),
+    .acc_cause            (acc_cause),
+    .core_job_valid       (core_job_valid),
+    .core_job_ready       (core_job_ready),
+    .core_job             (core_job),
+    .core_job_hdr         (core_job_hdr),
+    .core_job_derived     (core_job_derived),
+    .core_llr_valid       (core_llr_valid),
+    .core_llr_ready       (core_llr_ready),
+    .core_llr_data        (core_llr_data),
+    .core_llr_last        (core_llr_last),
+    .core_llr_abort       (core_llr_abort),
+    .core_llr_cause       (core_llr_cause),
+    .core_res_valid       (core_res_valid),
+    .core_res_ready       (core_res_ready),
+    .core_res_job         (core_res_job),
+    .core_res_status      (core_res_status),
+    .core_res_iters       (core_res_iters),
+    .core_res_cause       (core_res_cause),
+    .core_res_bits        (core_res_bits),
+    .core_out_valid       (core_out_valid),
+    .core_out_ready       (core_out_ready),
+    .core_out_data        (core_out_data),
+    .core_out_last        (core_out_last),
+    .abort_valid          (regs_abort_valid),
+    .core_abort_valid     (core_abort_valid),
+    .core_abort_seq       (core_abort_seq),
+    .irq_evt              (irq_evt),
+    .accepted_inc         (accepted_inc),
+    .completed_inc        (completed_inc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decoder core
+  // ---------------------------------------------------------------------------
+  spb_dec_core u_dec_core (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .job_valid     (core_job_valid),
+    .job_ready     (core_job_ready),
+    .job           (core_job),
+    .job_hdr       (core_job_hdr),
+    .job_der       (core_job_derived),
+    .llr_valid     (core_llr_valid),
+    .llr_ready     (core_llr_ready),
+    .llr_data      (core_llr_data),
+    .llr_last      (core_llr_last),
+    .llr_abort     (core_llr_abort),
+    .llr_cause     (core_llr_cause),
+    .et_req_valid  (et_req_valid[NUM_DEC_SLOTS-1:0]),
+    .et_req_ready  (et_req_ready[NUM_DEC_SLOTS-1:0]),
+    .et_req_copy   (et_req_copy[NUM_DEC_SLOTS-1:0]),
+    .et_req_addr   (et_req_addr[NUM_DEC_SLOTS-1:0]),
+    .et_rsp_valid  (et_rsp_valid[NUM_DEC_SLOTS-1:0]),
+    .et_rsp_data   (et_rsp_data[NUM_DEC_SLOTS-1:0]),
+    .rel_valid     (rel_valid[0]),
+    .rel_copy      (rel_copy[0]),
+    .abort_valid   (core_abort_valid),
+    .abort_seq     (core_abort_seq),
+    .res_valid     (core_res_valid),
+    .res_ready     (core_res_ready),
+    .res_job       (core_res_job),
+    .res_status    (core_res_status),
+    .res_iters     (core_res_iters),
+    .res_cause     (core_res_cause),
+    .res_info_bits (core_res_bits),
+    .bits_valid    (core_out_valid),
+    .bits_ready    (core_out_ready),
+    .bits_data     (core_out_data),
+    .bits_last     (core_out_last)
+  );
+
+  // Encoder ports of the profile manager stay idle in this build
+  assign et_req_valid[NUM_ETAB_PORTS-1] = 1'b0;
+  assign et_req_copy[NUM_ETAB_PORTS-1]  = '0;
+  assign et_req_addr[NUM_ETAB_PORTS-1]  = '0;
+  assign rel_valid[1]                   = 1'b0;
+  assign rel_copy[1]                    = '0;
+
+  // Rings are Offload only, and so are AXI errors
+  assign ring_rbus_rsp    = '0;
   assign error_info_valid = 1'b0;
   assign error_info       = '0;
-  assign jobs_in_flight   = '0;
-  assign core_idle        = 1'b1;
-  assign ring_rbus_rsp    = '0;
-  assign axis_in_tready   = 1'b0;
-  assign axis_out_tdata   = '0;
-  assign axis_out_tlast   = 1'b0;
-  assign axis_out_tvalid  = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Jobs in flight
+  // ---------------------------------------------------------------------------
+  logic [7:0] jobs_in_flight_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      jobs_in_flight_q <= '0;
+    end else if (accepted_inc != completed_inc) begin
+      jobs_in_flight_q <= accepted_inc ? jobs_in_flight_q + 8'd1 : jobs_in_flight_q - 8'd1;
+    end
+  end
+
+  assign jobs_in_flight = jobs_in_flight_q;
+  assign core_idle      = (jobs_in_flight_q == '0);
 
 endmodule

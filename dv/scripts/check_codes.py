@@ -26,7 +26,7 @@ sys.path.insert(0, str(HERE))
 import spb_code  # noqa: E402
 import bp_ref  # noqa: E402
 
-E_MAX = 2048
+E_MAX = 2728
 N_BITS_MAX = 4096
 M_MAX = 512
 ROWS_PER_LAYER = 8
@@ -43,6 +43,7 @@ EXPECT = {
     "short256":       dict(m=8, n=16,  mrows=8,   nm=8,  budget=16, info=(2,), rows=(3, 4), layers="greedy", cycles=8),
     "rate56":         dict(m=6, n=90,  mrows=15,  nm=16, budget=32, info=(2,), rows=(11, 12), layers="short", cycles=4),
     "irregular_r5":   dict(m=6, n=136, mrows=56,  nm=8,  budget=16, info=(2, 4), rows=range(2, 13), layers="short", cycles=8),
+    "gf64_n682_w4full": dict(m=6, n=682, mrows=341, nm=32, budget=64, cols=4, rows=(8,), layers="8", encodable=0),
 }
 
 failures = []
@@ -149,13 +150,13 @@ def check_header(prof, expect):
             problems.append(f"{key} {prof[key]} != {expect[key]}")
     if prof["iters"] != 10:
         problems.append(f"iters {prof['iters']}")
-    if prof["encodable"] != 1:
-        problems.append("encodable is not 1")
+    if prof["encodable"] != expect.get("encodable", 1):
+        problems.append(f"encodable is {prof['encodable']}")
     poly = galois.Poly.Int(prof["poly"])
     if poly.degree != prof["m"] or not poly.is_primitive():
         problems.append(f"poly 0x{prof['poly']:X} is not primitive of degree {prof['m']}")
     if prof["n"] * prof["m"] > N_BITS_MAX or prof["mrows"] > M_MAX or prof["edges"] > E_MAX:
-        problems.append("size beyond N.m 4096, M 512 or 2048 edges")
+        problems.append(f"size beyond N.m {N_BITS_MAX}, M {M_MAX} or {E_MAX} edges")
     if not 8 <= prof["nm"] <= 32 or not prof["nm"] <= prof["budget"] <= 2 * prof["nm"]:
         problems.append("n_m or budget out of range")
     if not 1 <= prof["iters"] <= 63:
@@ -163,6 +164,8 @@ def check_header(prof, expect):
     punct = prof["punct"]
     if punct != sorted(punct, reverse=True) or punct[3] != 0 or punct[0] > prof["mrows"] - 1:
         problems.append(f"punct {punct} not decreasing to 0 within M-1")
+    if not prof["encodable"] and punct != [0, 0, 0, 0]:
+        problems.append(f"punct {punct} on a profile without pivots")
     return not problems, "; ".join(problems) or (
         f"GF({prof['q']}) poly 0x{prof['poly']:X}, N {prof['n']}, M {prof['mrows']}, E {prof['edges']}")
 
@@ -241,6 +244,61 @@ def check_weights(prof, expect):
     histogram = {w: row_weights.count(w) for w in sorted(set(row_weights))}
     info_text = "/".join(map(str, info))
     return not problems, "; ".join(problems) or f"info columns weight {info_text}, rows {histogram}"
+
+
+def check_weights_full(prof, expect):
+    """Every column and every row at its one weight, E at the limit, and no
+    two rows sharing more than one column."""
+    problems = []
+    col_weights = sorted({len(rows) for rows in column_rows(prof)})
+    row_weights = sorted({len(row) for row in prof["rows"]})
+    if col_weights != [expect["cols"]]:
+        problems.append(f"column weights {col_weights}")
+    if row_weights != list(expect["rows"]):
+        problems.append(f"row weights {row_weights}")
+    if prof["edges"] != E_MAX:
+        problems.append(f"E {prof['edges']} is not {E_MAX}")
+    shared = {}
+    for rows in column_rows(prof):
+        for pair in itertools.combinations(sorted(rows), 2):
+            shared[pair] = shared.get(pair, 0) + 1
+    most = max(shared.values(), default=0)
+    if most > 1:
+        problems.append(f"rows {max(shared, key=shared.get)} share {most} columns")
+    return not problems, "; ".join(problems) or (
+        f"every column weight {col_weights[0]}, every row weight {row_weights[0]}, E {prof['edges']}, "
+        f"no two rows share two columns")
+
+
+def check_null_space(prof):
+    """The code has non-zero words, and random_codeword draws them."""
+    GF = spb_code.gf(prof)
+    H = spb_code.to_H(prof)
+    basis = spb_code.null_space(prof)
+    dimension = basis.shape[0]
+    if dimension == 0:
+        return False, "H has only the zero codeword"
+    if np.any(H @ basis.T):
+        return False, "a basis word fails H"
+    if np.linalg.matrix_rank(basis) != dimension:
+        return False, "basis words are dependent"
+    words = [spb_code.random_codeword(prof, seed) for seed in (1, 2)]
+    again = spb_code.random_codeword(prof, 1)
+    if not np.array_equal(words[0], again):
+        return False, "random_codeword differs for one seed"
+    if np.array_equal(words[0], words[1]):
+        return False, "random_codeword gives one word for two seeds"
+    for word in words:
+        if word.shape != (prof["n"],) or not np.any(word):
+            return False, "random_codeword gave a zero or misshaped word"
+        if np.any(H @ GF(word.astype(np.int64))) or np.any(spb_code.syndrome(prof, word)):
+            return False, "random_codeword gave a word that fails H"
+    broken = words[0].copy()
+    broken[0] ^= 1
+    if spb_code.check(prof, broken):
+        return False, "check() accepts a corrupted word"
+    return True, (f"null space of dimension {dimension} (rank H {prof['n'] - dimension}), "
+                  f"2 random codewords satisfy H, corruption caught")
 
 
 def check_pivots(prof):
@@ -503,6 +561,10 @@ def main():
         run(f"{name}_header", check_header, prof, expect)
         run(f"{name}_edges", check_edges, prof)
         run(f"{name}_layers", check_layers, prof, expect)
+        if not expect.get("encodable", 1):
+            run(f"{name}_weights", check_weights_full, prof, expect)
+            run(f"{name}_null_space", check_null_space, prof)
+            continue
         run(f"{name}_weights", check_weights, prof, expect)
         run(f"{name}_pivots", check_pivots, prof)
         run(f"{name}_levels", check_levels, prof)

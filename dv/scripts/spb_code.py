@@ -198,6 +198,40 @@ def check(prof, codeword):
 
 
 # -----------------------------------------------------------------------------
+# Codewords of any profile
+# -----------------------------------------------------------------------------
+@functools.lru_cache(maxsize=None)
+def _null_space(m, poly, n, mrows, edges):
+    GF = field(m, poly)
+    H = np.zeros((mrows, n), dtype=np.int64)
+    row = 0
+    for col, coef, row_last, _ in edges:
+        H[row, col] = coef
+        row += row_last
+    return GF(H).null_space()
+
+
+def null_space(prof):
+    """Basis of the code (one codeword a row) over GF(2^m), by galois."""
+    return _null_space(prof["m"], prof["poly"], prof["n"], prof["mrows"], tuple(prof["edges_list"]))
+
+
+def random_codeword(prof, seed):
+    """Non-zero random codeword (N symbols) drawn from the null space of H,
+    so that profiles without a pivot structure can be decoded too."""
+    basis = null_space(prof)
+    if basis.shape[0] == 0:
+        raise ValueError(f"{prof['name']}: H has only the zero codeword")
+    GF = gf(prof)
+    rng = np.random.default_rng(seed)
+    while True:
+        weights = GF(rng.integers(0, prof["q"], size=basis.shape[0]))
+        word = np.array(weights @ basis, dtype=np.uint8)
+        if np.any(word):
+            return word
+
+
+# -----------------------------------------------------------------------------
 # Bits, puncturing
 # -----------------------------------------------------------------------------
 def bits_from_symbols(symbols, m):

@@ -107,3 +107,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_cpl.sv" -match "*'core_res_job'
 // its other fields travel in the job record, and the output address is held
 // by the result path.
 lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_seq.sv" -match "*'job_desc'*"
+
+// Inline top
+// An Inline abort names no ring or tag, the ring register bus has no target in
+// this build, and the profile manager's encoder port is left idle.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'regs_abort_ring'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'regs_abort_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'ring_rbus_req'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'et_req_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'et_rsp_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'et_rsp_data'*"

@@ -369,6 +369,56 @@ def build_hazard(spec, rng):
 
 
 # -----------------------------------------------------------------------------
+# Full-weight code
+# -----------------------------------------------------------------------------
+def build_full(spec, rng):
+    """Every column at the same weight, every row at the same weight, placed
+    by progressive edge growth with the edges of a column in distinct
+    layers. Rows are numbered in layer order, as many full layers as fit."""
+    mrows, n = spec["mrows"], spec["n"]
+    col_weight, row_weight = spec["full_weights"]
+    sizes = layer_sizes(mrows, MAX_ROWS_PER_LAYER)
+    layer = [index for index, size in enumerate(sizes) for _ in range(size)]
+    capacity = [row_weight] * mrows
+    if sum(capacity) != n * col_weight:
+        raise ValueError(f"{spec['name']}: row and column weights disagree")
+
+    everything = list(range(mrows))
+    pools = [[everything] * col_weight] * n
+
+    def compatible(a, b):
+        return a != b
+
+    for _ in range(PLACE_TRIES):
+        col_rows = place_info(pools, capacity, layer, compatible, [], mrows, rng)
+        if col_rows is not None:
+            break
+    else:
+        raise RuntimeError(f"{spec['name']}: no placement")
+
+    order = [[row for row in range(mrows) if layer[row] == index] for index in range(len(sizes))]
+    return {"parity_rows": [], "info_rows": col_rows, "layers": order}
+
+
+def max_overlap(rows):
+    """Most columns that two rows share."""
+    sets = [set(columns) for columns in rows]
+    owners = {}
+    for row, columns in enumerate(sets):
+        for column in columns:
+            owners.setdefault(column, []).append(row)
+    most = 0
+    for row, columns in enumerate(sets):
+        shared = {}
+        for column in columns:
+            for other in owners[column]:
+                if other > row:
+                    shared[other] = shared.get(other, 0) + 1
+        most = max([most] + list(shared.values()))
+    return most
+
+
+# -----------------------------------------------------------------------------
 # Coefficients
 # -----------------------------------------------------------------------------
 def gf_logs(m):
@@ -490,7 +540,10 @@ def render(spec, structure, rng):
         for row in members:
             rows[row].append(kcols + index)
 
-    punct, level = punct_counts(structure["parity_rows"])
+    if spec.get("encodable", 1):
+        punct, level = punct_counts(structure["parity_rows"])
+    else:
+        punct, level = [0, 0, 0, 0], []
     coef = draw_coefficients(rows, m, spec.get("cycle_rows", 8), rng)
     edges = []
     for layer in structure["layers"]:
@@ -509,12 +562,18 @@ def render(spec, structure, rng):
         if len(members) <= 2:
             odd += [f"{index} (weight {value})" for index in members]
     lines = [f"# {line}" if line else "#" for line in spec["notes"]]
-    lines += [
-        f"# layers {len(structure['layers'])}, rows per layer "
-        + " ".join(str(len(layer)) for layer in structure["layers"]),
-        f"# row weights {' '.join(str(w) for w in weights)}, parity levels {max(level)}",
-        f"# no cycle of weight-2 columns through {spec.get('cycle_rows', 8)} rows or fewer carries a codeword",
-    ]
+    lines.append(f"# layers {len(structure['layers'])}, rows per layer "
+                 + " ".join(str(len(layer)) for layer in structure["layers"]))
+    if level:
+        lines += [
+            f"# row weights {' '.join(str(w) for w in weights)}, parity levels {max(level)}",
+            f"# no cycle of weight-2 columns through {spec.get('cycle_rows', 8)} rows or fewer carries a codeword",
+        ]
+    else:
+        text = f"# row weights {' '.join(str(w) for w in weights)}"
+        if max_overlap(rows) <= 1:
+            text += ", no two rows share more than one column"
+        lines.append(text)
     if odd:
         lines.append("# rows in decoding order of an odd weight: " + ", ".join(odd))
     lines += [
@@ -528,7 +587,7 @@ def render(spec, structure, rng):
         f"offset    {spec.get('offset', 2)}",
         f"iters     {spec.get('iters', 10)}",
         f"punct     {' '.join(str(p) for p in punct)}",
-        f"encodable 1",
+        f"encodable {spec.get('encodable', 1)}",
         f"edges     {len(edges)}",
     ]
     lines += [f"e {c} {h} {r} {l}" for c, h, r, l in edges]
@@ -553,14 +612,14 @@ SPECS = [
     },
     {
         "name": "testcode", "file": "testcode.prof", "seed": 202,
-        "m": 6, "n": 256, "mrows": 128, "nm": 16, "budget": 32, "layer_gap": 4, "cycle_rows": 10,
+        "m": 6, "n": 256, "mrows": 128, "nm": 16, "budget": 32, "layer_gap": 4, "cycle_rows": 10, "offset": 6,
         "info_weight": info_uniform(2), "row_weight": weights_uniform(4),
         "notes": ["Throughput and accuracy test code, GF(64), rate 1/2.",
                   "Columns weight 2, except the final parity column (weight 1).",
                   "Row weight 4, except one row of weight 3 (named below).",
                   "16 layers of 8 rows. No column is in two layers fewer than four apart,",
                   "counted cyclically across the iteration boundary.",
-                  "The offset is provisional."],
+                  "Offset 6 suits channel LLRs of 8 units per nat (0.75 nat)."],
     },
     {
         "name": "small256", "file": "small256.prof", "seed": 303,
@@ -623,6 +682,14 @@ SPECS = [
                   "Layer 5 shares columns only with layer 0, so it is issued five layers",
                   "after a long layer that it depends on, beyond the hazard mask span.",
                   "Layers 1 to 4 share columns only with layers 6 to 8."],
+    },
+    {
+        "name": "gf64_n682_w4full", "file": "gf64_n682_w4full.prof", "seed": 1010,
+        "m": 6, "n": 682, "mrows": 341, "nm": 32, "budget": 64, "encodable": 0,
+        "builder": build_full, "full_weights": (4, 8),
+        "notes": ["Decode-only GF(64) code at the edge limit: N 682, M 341, E 2,728.",
+                  "Every column weight 4, every row weight 8, no pivot structure.",
+                  "42 layers of 8 rows and a last layer of 5."],
     },
 ]
 
