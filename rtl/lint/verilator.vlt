@@ -117,3 +117,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'ring_rbus_req'*"
 lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'et_req_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'et_rsp_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'et_rsp_data'*"
+
+// Job router encoder side
+// An encode result takes its status and cause from the encoder's completion
+// and its job fields from the router's own copy of the job.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_router_enc.sv" -match "*'done_cpl'*"
