@@ -5,5 +5,7 @@ rtl/spb_ecn.sv
 dv/checkers/spb_ecn_checker.sv
 dv/checkers/spb_ecn_sorter_checker.sv
 dv/checkers/spb_ecn_bind.sv
+dv/checkers/spb_ecn_sorter_out_checker.sv
+dv/checkers/spb_ecn_sorter_out_bind.sv
 dv/tb/ecn/tb_ecn.sv
 dv/model/spb_alg.cpp

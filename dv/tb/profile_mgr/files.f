@@ -10,6 +10,10 @@ dv/checkers/spb_regs_checker.sv
 dv/checkers/spb_regs_bind.sv
 dv/checkers/spb_profile_mgr_checker.sv
 dv/checkers/spb_profile_mgr_bind.sv
+dv/checkers/spb_profile_mgr_ref_checker.sv
+dv/checkers/spb_profile_mgr_ref_bind.sv
+dv/checkers/spb_prof_validate_checker.sv
+dv/checkers/spb_prof_validate_bind.sv
 dv/tb/profile_mgr/tb_profile_mgr.sv
 dv/model/spb_alg.cpp
 dv/model/spb_profile.cpp

@@ -18,6 +18,8 @@ dv/checkers/spb_dma_checker.sv
 dv/checkers/spb_dma_bind.sv
 dv/checkers/spb_ring_cq_checker.sv
 dv/checkers/spb_ring_fe_bind.sv
+dv/checkers/spb_ring_cq_order_checker.sv
+dv/checkers/spb_ring_cq_order_bind.sv
 dv/checkers/spb_offload_io_checker.sv
 dv/checkers/spb_offload_io_bind.sv
 dv/tb/ring_fe/tb_ring_fe.sv

@@ -1,0 +1,98 @@
+// =============================================================================
+// spb_ring_cq_order_checker.sv : records leave once, in acceptance order
+// =============================================================================
+
+module spb_ring_cq_order_checker
+  import spb_pkg::*;
+(
+  input  logic                  clk,
+  input  logic                  rst_n,
+
+  input  logic                  acc_push,
+  input  logic [RING_W-1:0]     acc_ring,
+  input  logic [TAG_W-1:0]      acc_tag,
+  input  logic [SEQ_W-1:0]      acc_seq,
+  input  logic                  cpl_valid,
+  input  spb_cpl_t              cpl,
+
+  input  logic                  waiting,
+  input  logic                  rec_done,
+  input  logic                  rec_err,
+  input  logic                  rec_written,
+  input  logic [RING_W-1:0]     rec_ring,
+  input  spb_cpl_rec_t          record
+);
+
+  // ---------------------------------------------------------------------------
+  // Jobs of each ring in acceptance order
+  // ---------------------------------------------------------------------------
+  // A job is completed by the first completion of its ring after all earlier
+  // jobs of the ring have theirs.
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [SEQ_W-1:0]  seq;
+    logic              completed;
+    spb_cpl_t          cpl;
+  } job_t;
+
+  job_t jobs_q [NUM_RINGS][$];
+  int   done_q [NUM_RINGS];
+
+  // The model takes a completion, then a written record, then an acceptance,
+  // the order the queue itself applies them in.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        jobs_q[r].delete();
+        done_q[r] = 0;
+      end
+    end else begin
+      if (cpl_valid && done_q[cpl.ring] < jobs_q[cpl.ring].size()) begin
+        jobs_q[cpl.ring][done_q[cpl.ring]].completed = 1'b1;
+        jobs_q[cpl.ring][done_q[cpl.ring]].cpl       = cpl;
+        done_q[cpl.ring]                             = done_q[cpl.ring] + 1;
+      end
+      if (rec_written && jobs_q[rec_ring].size() != 0) begin
+        if (jobs_q[rec_ring][0].completed) begin
+          done_q[rec_ring] = done_q[rec_ring] - 1;
+        end
+        void'(jobs_q[rec_ring].pop_front());
+      end
+      if (acc_push) begin
+        jobs_q[acc_ring].push_back('{tag: acc_tag, seq: acc_seq, completed: 1'b0, cpl: '0});
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record against the oldest job of its ring
+  // ---------------------------------------------------------------------------
+  logic written_owed;
+  logic written_own;
+  job_t oldest;
+
+  always_comb begin
+    written_owed = jobs_q[rec_ring].size() != 0;
+    oldest       = written_owed ? jobs_q[rec_ring][0] : '0;
+    written_own  = oldest.completed
+                && record.tag == oldest.tag && record.seq == oldest.seq
+                && record.status == oldest.cpl.status && record.iters == oldest.cpl.iters
+                && record.gen == oldest.cpl.gen && record.cause == oldest.cpl.cause
+                && record.harq_erased == oldest.cpl.harq_erased && record.op == oldest.cpl.op
+                && record.slot == oldest.cpl.slot;
+  end
+
+  a_written_ok: assert property (@(posedge clk) disable iff (!rst_n)
+    rec_written == (waiting && rec_done && !rec_err))
+    else $error("record counted as written %0d against its write response", rec_written);
+
+  a_written_owed: assert property (@(posedge clk) disable iff (!rst_n)
+    rec_written |-> written_owed)
+    else $error("record written for ring %0d, which holds no job", rec_ring);
+
+  a_written_in_order: assert property (@(posedge clk) disable iff (!rst_n)
+    rec_written && written_owed |-> written_own)
+    else $error("ring %0d record tag %0h seq %0d is not its oldest completed job (tag %0h seq %0d)",
+                rec_ring, record.tag, record.seq, oldest.tag, oldest.seq);
+
+endmodule
