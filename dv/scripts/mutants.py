@@ -39,7 +39,7 @@ TABLE_HEADER = """\
 #
 # Columns, separated by tabs: id, file, line, class (control or datapath),
 # old line, new line, test, status, ci (yes when CI runs the row) and note.
-# status is drawn, caught, equivalent (proved with eqy or mcy) or waived.
+# status is drawn, caught, equivalent (proved with eqy, mcy or a SymbiYosys miter) or waived.
 # A waived row carries its reason in note.
 """
 

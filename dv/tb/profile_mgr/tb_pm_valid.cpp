@@ -452,6 +452,71 @@ void test_codes_random(Bench& b) {
 }
 
 // -----------------------------------------------------------------------------
+// Encodable codes with layers, rows and edges in a new order
+// -----------------------------------------------------------------------------
+// The generated codes list their rows in pivot order. Reordering keeps every
+// rule, so each variant must still be good, and a pivot of one row must not
+// leak into the next.
+spb::Profile reordered(const spb::Profile& base, int style, std::mt19937_64& rng) {
+  using Row = std::vector<uint32_t>;
+  std::vector<std::vector<Row>> layers(1);
+  Row row;
+  for (uint32_t x : base.entry) {
+    row.push_back(x);
+    if (!spb::edge_row_last(x)) continue;
+    layers.back().push_back(row);
+    row.clear();
+    if (spb::edge_layer_last(x)) layers.emplace_back();
+  }
+  layers.pop_back();
+
+  if (style == 0) {
+    std::reverse(layers.begin(), layers.end());
+    for (auto& rows : layers) std::reverse(rows.begin(), rows.end());
+  } else {
+    std::shuffle(layers.begin(), layers.end(), rng);
+    for (auto& rows : layers) {
+      std::shuffle(rows.begin(), rows.end(), rng);
+      for (Row& r : rows) std::shuffle(r.begin(), r.end(), rng);
+    }
+  }
+
+  spb::Profile p = base;
+  p.entry.clear();
+  for (const auto& rows : layers) {
+    for (size_t r = 0; r < rows.size(); ++r) {
+      for (size_t i = 0; i < rows[r].size(); ++i) {
+        const bool row_last = i + 1 == rows[r].size();
+        const bool layer_last = row_last && r + 1 == rows.size();
+        p.entry.push_back(spb::make_edge(spb::edge_col(rows[r][i]), spb::edge_coef(rows[r][i]), row_last, layer_last));
+      }
+    }
+  }
+  p.name = base.name + (style == 0 ? " reversed" : " shuffled");
+  return p;
+}
+
+void test_row_order(Bench& b) {
+  auto score = start(b);
+  const char* names[] = {"small64.prof", "small256.prof", "short256.prof", "rate56.prof", "irregular_r5.prof",
+                         "testcode.prof", "gf256_n512.prof"};
+  int done = 0;
+  for (const char* name : names) {
+    const spb::Profile base = load_case(name);
+    if (!base.encodable) fail("%s is not encodable", name);
+    for (int style = 0; style < 3; ++style) {
+      const spb::Profile p = reordered(base, style, b.rng);
+      if (spb::validate(p).cause != spb::PROF_OK) fail("%s: model finds it bad", p.name.c_str());
+      const int slot = done % kSlots;
+      run_validation(b, slot, p);
+      check_tables(b, slot, p, done % kEtPorts);
+      ++done;
+    }
+  }
+  note("%d reordered codes", done);
+}
+
+// -----------------------------------------------------------------------------
 // Derived links, weights and masks of one generated code
 // -----------------------------------------------------------------------------
 void test_derived(Bench& b) {
@@ -863,6 +928,7 @@ const std::vector<TestEntry>& tests() {
       {"pm_derived", test_derived},
       {"pm_derived_max", test_derived_max},
       {"pm_codes_random", test_codes_random},
+      {"pm_row_order", test_row_order},
       {"pm_commit_race", test_commit_race},
       {"pm_refuse", test_refuse},
       {"pm_r2", test_r2},

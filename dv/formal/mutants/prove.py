@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+# =============================================================================
+# prove.py : miter proofs of equivalent mutants
+# =============================================================================
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+WORK = Path("build/formal/mutants")
+TIMEOUT = 1800.0
+
+sys.path.insert(0, str(ROOT / "dv/scripts"))
+import mutants  # noqa: E402
+
+
+# -----------------------------------------------------------------------------
+# Mutant source
+# -----------------------------------------------------------------------------
+def mutant_source(row, folder):
+    """Write the row's file with the fault applied and the module renamed."""
+    source = Path(row.file)
+    if not source.is_file():
+        raise ValueError(f"{row.file} is gone")
+    lines = source.read_text().splitlines(keepends=True)
+    if row.line > len(lines) or lines[row.line - 1].strip() != row.old:
+        raise ValueError(f"{row.file}:{row.line} no longer reads {row.old!r}")
+    body = lines[row.line - 1].rstrip("\r\n")
+    indent = body[:len(body) - len(body.lstrip())]
+    lines[row.line - 1] = indent + row.new + lines[row.line - 1][len(body):]
+    text, renamed = re.subn(r"^(\s*module\s+)(\w+)", r"\1\2_mutant", "".join(lines), count=1, flags=re.M)
+    if renamed != 1:
+        raise ValueError(f"no module declaration in {row.file}")
+    target = folder / (source.stem + "_mutant.sv")
+    target.write_text(text)
+    return target
+
+
+# -----------------------------------------------------------------------------
+# Proof
+# -----------------------------------------------------------------------------
+def prove(row):
+    """Run the row's miter proof; return (passed, message, seconds)."""
+    start = time.monotonic()
+    script = HERE / (row.id.lower() + ".sby")
+    if not script.is_file():
+        return False, f"no proof script {script.relative_to(ROOT)}", 0.0
+    if shutil.which("sby") is None:
+        return False, "sby not found", 0.0
+    folder = WORK / row.id
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    try:
+        mutant = mutant_source(row, folder)
+    except ValueError as error:
+        return False, str(error), 0.0
+    environment = dict(os.environ, SPB_MUTANT=str(mutant.resolve()), TMPDIR="/tmp")
+    log = folder / "sby.log"
+    command = ["sby", "-f", "--prefix", str((folder / "sby").resolve()), script.name]
+    with open(log, "w") as output:
+        process = subprocess.Popen(command, cwd=HERE, env=environment, stdout=output, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            process.wait()
+            return False, f"no result in {TIMEOUT:g} s (see {log})", time.monotonic() - start
+    seconds = time.monotonic() - start
+    text = log.read_text()
+    status = re.findall(r"DONE \((\w+), rc=\d+\)", text)
+    if process.returncode == 0 and status and set(status) == {"PASS"}:
+        return True, "outputs equal by induction, every cover reached", seconds
+    failing = [word for word in status if word != "PASS"]
+    return False, f"sby {failing[0] if failing else 'error'} (see {log})", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Prove mutants equivalent with a miter of the original and the mutant.")
+    parser.add_argument("ids", nargs="+", help="mutant ids, for example M013")
+    options = parser.parse_args()
+    os.chdir(ROOT)
+
+    rows = {row.id: row for row in mutants.read_table(mutants.TABLE)}
+    passed = failed = 0
+    for ident in options.ids:
+        row = rows.get(ident)
+        if row is None:
+            print(f"FAIL {ident}: not in {mutants.TABLE}")
+            failed += 1
+            continue
+        ok, message, seconds = prove(row)
+        print(f"{'PASS' if ok else 'FAIL'} {row.id} {row.file}:{row.line} ({seconds:.0f} s): {message}", flush=True)
+        passed += ok
+        failed += not ok
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
