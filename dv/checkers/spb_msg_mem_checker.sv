@@ -1,0 +1,85 @@
+// =============================================================================
+// spb_msg_mem_checker.sv : assertions of the message memory
+// =============================================================================
+
+module spb_msg_mem_checker
+  import spb_pkg::*;
+#(
+  parameter int NUM_RD    = 8,
+  parameter int NUM_WR    = 9,
+  parameter int ROB_DEPTH = 8,
+  parameter int WR_USER_W = 4
+) (
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+  input  logic          [NUM_RD-1:0]           rd_req_valid,
+  input  logic          [NUM_RD-1:0]           rd_req_ready,
+  input  logic          [NUM_RD-1:0][MSG_AW-1:0] rd_req_addr,
+  input  logic          [NUM_RD-1:0]           rd_rsp_valid,
+  input  logic          [NUM_RD-1:0]           rd_rsp_ready,
+  input  spb_msg_word_t [NUM_RD-1:0]           rd_rsp_data,
+  input  logic          [NUM_WR-1:0]           wr_req_valid,
+  input  logic          [NUM_WR-1:0]           wr_req_ready,
+  input  logic          [NUM_WR-1:0][MSG_AW-1:0] wr_req_addr,
+  input  spb_msg_word_t [NUM_WR-1:0]           wr_req_data,
+  input  logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_req_user,
+  input  logic          [NUM_WR-1:0]           wr_done,
+  input  logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user
+);
+
+  // Reads in flight per requester, writes not yet in a bank queue per writer
+  int reads_open [NUM_RD];
+  logic [WR_USER_W-1:0] writes_open [NUM_WR][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RD; r++) begin
+        reads_open[r] = 0;
+      end
+      for (int w = 0; w < NUM_WR; w++) begin
+        writes_open[w].delete();
+      end
+    end else begin
+      for (int r = 0; r < NUM_RD; r++) begin
+        if (rd_rsp_valid[r] && rd_rsp_ready[r]) begin
+          a_rsp_requested: assert (reads_open[r] > 0)
+            else $error("reader %0d gets a response it never requested", r);
+          reads_open[r]--;
+        end
+        if (rd_req_valid[r] && rd_req_ready[r]) begin
+          reads_open[r]++;
+        end
+        a_rob_bound: assert (reads_open[r] <= ROB_DEPTH)
+          else $error("reader %0d has %0d reads in flight", r, reads_open[r]);
+      end
+      for (int w = 0; w < NUM_WR; w++) begin
+        if (wr_done[w]) begin
+          a_done_requested: assert (writes_open[w].size() != 0)
+            else $error("writer %0d done without a request", w);
+          if (writes_open[w].size() != 0) begin
+            a_done_order: assert (writes_open[w].pop_front() == wr_done_user[w])
+              else $error("writer %0d done out of order", w);
+          end
+        end
+        if (wr_req_valid[w] && wr_req_ready[w]) begin
+          writes_open[w].push_back(wr_req_user[w]);
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
+    a_req_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[r] && !rd_req_ready[r] |=> rd_req_valid[r] && $stable(rd_req_addr[r]));
+
+    a_rsp_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      rd_rsp_valid[r] && !rd_rsp_ready[r] |=> rd_rsp_valid[r] && $stable(rd_rsp_data[r]));
+  end
+
+  for (genvar w = 0; w < NUM_WR; w++) begin : g_wr
+    a_req_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid[w] && !wr_req_ready[w] |=>
+        wr_req_valid[w] && $stable(wr_req_addr[w]) && $stable(wr_req_data[w]) && $stable(wr_req_user[w]));
+  end
+
+endmodule

@@ -1,0 +1,274 @@
+// =============================================================================
+// tb_msg_mem.sv : message memory ordering and data testbench
+// =============================================================================
+
+module tb_msg_mem;
+  import spb_pkg::*;
+
+  localparam int NUM_RD    = 8;
+  localparam int NUM_WR    = 9;
+  localparam int WR_USER_W = 4;
+  localparam int ADDRS     = 384;
+  localparam int CYCLES    = 40000;
+  localparam int WATCHDOG  = 60000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic          [NUM_RD-1:0]             rd_req_valid;
+  logic          [NUM_RD-1:0]             rd_req_ready;
+  logic          [NUM_RD-1:0][MSG_AW-1:0] rd_req_addr;
+  logic          [NUM_RD-1:0]             rd_rsp_valid;
+  logic          [NUM_RD-1:0]             rd_rsp_ready;
+  spb_msg_word_t [NUM_RD-1:0]             rd_rsp_data;
+  logic          [NUM_WR-1:0]             wr_req_valid;
+  logic          [NUM_WR-1:0]             wr_req_ready;
+  logic          [NUM_WR-1:0][MSG_AW-1:0] wr_req_addr;
+  spb_msg_word_t [NUM_WR-1:0]             wr_req_data;
+  logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_req_user;
+  logic          [NUM_WR-1:0]             wr_done;
+  logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user;
+
+  spb_msg_mem #(
+    .NUM_RD    (NUM_RD),
+    .NUM_WR    (NUM_WR),
+    .WR_USER_W (WR_USER_W)
+  ) u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rd_req_valid (rd_req_valid),
+    .rd_req_ready (rd_req_ready),
+    .rd_req_addr  (rd_req_addr),
+    .rd_rsp_valid (rd_rsp_valid),
+    .rd_rsp_ready (rd_rsp_ready),
+    .rd_rsp_data  (rd_rsp_data),
+    .wr_req_valid (wr_req_valid),
+    .wr_req_ready (wr_req_ready),
+    .wr_req_addr  (wr_req_addr),
+    .wr_req_data  (wr_req_data),
+    .wr_req_user  (wr_req_user),
+    .wr_done      (wr_done),
+    .wr_done_user (wr_done_user)
+  );
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Reference state
+  // ---------------------------------------------------------------------------
+  logic [MSG_AW-1:0] addr_set [ADDRS];
+  spb_msg_word_t     ref_mem  [ADDRS];
+  bit                written  [ADDRS];
+  int                pend_wr  [ADDRS];
+  int                pend_rd  [ADDRS];
+
+  int            wr_index_q [NUM_WR][$];
+  spb_msg_word_t wr_data_q  [NUM_WR][$];
+  int            wr_user_q  [NUM_WR][$];
+  spb_msg_word_t rd_exp_q   [NUM_RD][$];
+  int            rd_index_q [NUM_RD][$];
+  int            rd_index   [NUM_RD];
+  int            wr_index   [NUM_WR];
+  int            wr_count   [NUM_WR];
+
+  int cycle = 0;
+  int errors = 0;
+  int reads_done = 0;
+  int writes_done = 0;
+  int phase_fill = 1;
+  int fill_next = 0;
+  int load_pct = 100;
+
+  function automatic spb_msg_word_t random_word();
+    spb_msg_word_t x;
+    for (int i = 0; i < MSG_WORD_W / 32; i++) begin
+      x[i*32 +: 32] = $urandom;
+    end
+    return x;
+  endfunction
+
+  function automatic int pick_read();
+    for (int t = 0; t < 8; t++) begin
+      int k = $urandom_range(ADDRS - 1);
+      if (written[k] && pend_wr[k] == 0) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_write();
+    for (int t = 0; t < 8; t++) begin
+      int k = $urandom_range(ADDRS - 1);
+      if (pend_wr[k] == 0 && pend_rd[k] == 0) return k;
+    end
+    return -1;
+  endfunction
+
+  initial begin
+    int k;
+    for (int i = 0; i < ADDRS; i++) begin
+      bit fresh;
+      do begin
+        fresh = 1;
+        addr_set[i] = MSG_AW'($urandom_range(MSG_WORDS - 1));
+        for (int j = 0; j < i; j++) begin
+          if (addr_set[j] == addr_set[i]) fresh = 0;
+        end
+      end while (!fresh);
+      written[i] = 0;
+      pend_wr[i] = 0;
+      pend_rd[i] = 0;
+    end
+    rd_req_valid = '0;
+    wr_req_valid = '0;
+    rd_rsp_ready = '0;
+    rd_req_addr  = '0;
+    wr_req_addr  = '0;
+    wr_req_data  = '0;
+    wr_req_user  = '0;
+    for (int r = 0; r < NUM_RD; r++) rd_index[r] = -1;
+    for (int w = 0; w < NUM_WR; w++) begin
+      wr_index[w] = -1;
+      wr_count[w] = 0;
+    end
+    k = 0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers and checks
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // Completed writes update the reference
+      for (int w = 0; w < NUM_WR; w++) begin
+        if (wr_done[w]) begin
+          int idx;
+          if (wr_index_q[w].size() == 0) begin
+            $display("FAIL msg_mem: write done without a request on writer %0d", w);
+            errors++;
+          end else begin
+            idx = wr_index_q[w].pop_front();
+            ref_mem[idx] = wr_data_q[w].pop_front();
+            if (int'(wr_done_user[w]) != wr_user_q[w].pop_front()) begin
+              $display("FAIL msg_mem: writer %0d done out of order", w);
+              errors++;
+            end
+            written[idx] = 1;
+            pend_wr[idx]--;
+            writes_done++;
+          end
+        end
+      end
+
+      // Read responses
+      for (int r = 0; r < NUM_RD; r++) begin
+        if (rd_rsp_valid[r] && rd_rsp_ready[r]) begin
+          spb_msg_word_t expected;
+          int idx;
+          if (rd_exp_q[r].size() == 0) begin
+            $display("FAIL msg_mem: response without a request on reader %0d", r);
+            errors++;
+          end else begin
+            expected = rd_exp_q[r].pop_front();
+            idx = rd_index_q[r].pop_front();
+            pend_rd[idx]--;
+            if (rd_rsp_data[r] !== expected) begin
+              $display("FAIL msg_mem: reader %0d address %0d data mismatch", r, addr_set[idx]);
+              errors++;
+            end
+            reads_done++;
+          end
+        end
+        rd_rsp_ready[r] <= ($urandom_range(99) < 80);
+      end
+
+      // Accepted requests
+      for (int r = 0; r < NUM_RD; r++) begin
+        if (rd_req_valid[r] && rd_req_ready[r]) begin
+          rd_exp_q[r].push_back(ref_mem[rd_index[r]]);
+          rd_index_q[r].push_back(rd_index[r]);
+          rd_index[r] = -1;
+          rd_req_valid[r] <= 1'b0;
+        end
+      end
+      for (int w = 0; w < NUM_WR; w++) begin
+        if (wr_req_valid[w] && wr_req_ready[w]) begin
+          wr_index_q[w].push_back(wr_index[w]);
+          wr_data_q[w].push_back(wr_req_data[w]);
+          wr_user_q[w].push_back(int'(wr_req_user[w]));
+          wr_index[w] = -1;
+          wr_req_valid[w] <= 1'b0;
+        end
+      end
+
+      // New requests
+      if (phase_fill != 0) begin
+        for (int w = 0; w < NUM_WR; w++) begin
+          if (wr_index[w] < 0 && fill_next < ADDRS) begin
+            wr_index[w] = fill_next;
+            pend_wr[fill_next]++;
+            fill_next++;
+            wr_req_addr[w] <= addr_set[wr_index[w]];
+            wr_req_data[w] <= random_word();
+            wr_req_user[w] <= WR_USER_W'(wr_count[w]);
+            wr_count[w]++;
+            wr_req_valid[w] <= 1'b1;
+          end
+        end
+        if (fill_next == ADDRS && writes_done == ADDRS) phase_fill = 0;
+      end else if (cycle < CYCLES) begin
+        for (int r = 0; r < NUM_RD; r++) begin
+          if (rd_index[r] < 0 && $urandom_range(99) < load_pct) begin
+            automatic int idx = pick_read();
+            if (idx >= 0) begin
+              rd_index[r] = idx;
+              pend_rd[idx]++;
+              rd_req_addr[r] <= addr_set[idx];
+              rd_req_valid[r] <= 1'b1;
+            end
+          end
+        end
+        for (int w = 0; w < NUM_WR; w++) begin
+          if (wr_index[w] < 0 && $urandom_range(99) < load_pct / 2) begin
+            automatic int idx = pick_write();
+            if (idx >= 0) begin
+              wr_index[w] = idx;
+              pend_wr[idx]++;
+              wr_req_addr[w] <= addr_set[idx];
+              wr_req_data[w] <= random_word();
+              wr_req_user[w] <= WR_USER_W'(wr_count[w]);
+              wr_count[w]++;
+              wr_req_valid[w] <= 1'b1;
+            end
+          end
+        end
+        if (cycle % 5000 == 0) load_pct = $urandom_range(20, 100);
+      end else begin
+        automatic bit idle = 1;
+        for (int r = 0; r < NUM_RD; r++) begin
+          if (rd_index[r] >= 0 || rd_exp_q[r].size() != 0) idle = 0;
+        end
+        for (int w = 0; w < NUM_WR; w++) begin
+          if (wr_index[w] >= 0 || wr_index_q[w].size() != 0) idle = 0;
+        end
+        if (idle) begin
+          if (errors == 0 && reads_done > 10000) begin
+            $display("PASS msg_mem: %0d reads, %0d writes in %0d cycles", reads_done, writes_done, cycle);
+          end else begin
+            $display("FAIL msg_mem: %0d errors, %0d reads", errors, reads_done);
+          end
+          $finish;
+        end
+      end
+
+      if (errors > 10 || cycle > WATCHDOG) begin
+        $display("FAIL msg_mem: %0d errors at cycle %0d (watchdog %0d)", errors, cycle, WATCHDOG);
+        $fatal(1);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,665 @@
+// =============================================================================
+// spb_layer_sched.sv : layer scheduler of the decoder core
+// =============================================================================
+
+module spb_layer_sched
+  import spb_pkg::*;
+  import spb_core_pkg::*;
+(
+  input  logic                                        clk,
+  input  logic                                        rst_n,
+
+  // Jobs in acceptance order
+  input  logic                                        job_valid,
+  output logic                                        job_ready,
+  input  spb_job_t                                    job,
+  input  spb_prof_hdr_t                               job_hdr,
+  input  spb_prof_derived_t                           job_der,
+
+  // Software abort
+  input  logic                                        abort_valid,
+  input  logic [SEQ_W-1:0]                            abort_seq,
+
+  // LLR stream seen at the former input
+  input  logic                                        llr_fire,
+  input  logic                                        llr_end,
+  input  logic                                        llr_abort,
+  input  spb_cause_e                                  llr_cause,
+
+  // Former start
+  output logic                                        former_valid,
+  input  logic                                        former_ready,
+  output logic [FRAME_W-1:0]                          former_frame,
+  output logic                                        former_gf256,
+  output logic [POLY_W-1:0]                           former_poly,
+  output logic [NM_W-1:0]                             former_nm,
+  output logic [COST_W-1:0]                           former_offset,
+  output logic [COL_W-1:0]                            former_n,
+
+  // Former inverse table
+  input  logic                                        inv_valid,
+  output logic                                        inv_ready,
+  input  logic [FRAME_W-1:0]                          inv_frame,
+  input  logic [SYM_W-1:0]                            inv_sym,
+  input  logic [SYM_W-1:0]                            inv_value,
+
+  // Former channel messages
+  input  logic                                        chan_valid,
+  output logic                                        chan_ready,
+  input  logic [FRAME_W-1:0]                          chan_frame,
+  input  logic [COL_W-1:0]                            chan_col,
+  input  spb_msg_t                                    chan_msg,
+  input  logic [SYM_W-1:0]                            chan_best,
+
+  // Former done
+  input  logic                                        fdone_valid,
+  output logic                                        fdone_ready,
+  input  logic [FRAME_W-1:0]                          fdone_frame,
+  input  logic                                        fdone_abort,
+  input  logic                                        fdone_bad_poly,
+
+  // Edge-table read ports, one per decoding slot
+  output logic          [NUM_DEC_SLOTS-1:0]           et_req_valid,
+  input  logic          [NUM_DEC_SLOTS-1:0]           et_req_ready,
+  output logic          [NUM_DEC_SLOTS-1:0][COPY_W-1:0] et_req_copy,
+  output logic          [NUM_DEC_SLOTS-1:0][ETAB_AW-1:0] et_req_addr,
+  input  logic          [NUM_DEC_SLOTS-1:0]           et_rsp_valid,
+  input  spb_etab_word_t [NUM_DEC_SLOTS-1:0]          et_rsp_data,
+
+  // Copy release
+  output logic                                        rel_valid,
+  output logic [COPY_W-1:0]                           rel_copy,
+
+  // Message memory: lane reads, lane C2V writes and the former's writes
+  output logic          [NUM_LANES-1:0]               mem_rd_valid,
+  input  logic          [NUM_LANES-1:0]               mem_rd_ready,
+  output logic          [NUM_LANES-1:0][MSG_AW-1:0]   mem_rd_addr,
+  input  logic          [NUM_LANES-1:0]               mem_rsp_valid,
+  output logic          [NUM_LANES-1:0]               mem_rsp_ready,
+  input  spb_msg_word_t [NUM_LANES-1:0]               mem_rsp_data,
+  output logic          [NUM_LANES:0]                 mem_wr_valid,
+  input  logic          [NUM_LANES:0]                 mem_wr_ready,
+  output logic          [NUM_LANES:0][MSG_AW-1:0]     mem_wr_addr,
+  output spb_msg_word_t [NUM_LANES:0]                 mem_wr_data,
+  output logic          [NUM_LANES:0][WR_USER_W-1:0]  mem_wr_user,
+  input  logic          [NUM_LANES:0]                 mem_wr_done,
+  input  logic          [NUM_LANES:0][WR_USER_W-1:0]  mem_wr_done_user,
+
+  // VN unit inputs
+  output logic            [NUM_LANES-1:0]             vn_valid,
+  input  logic            [NUM_LANES-1:0]             vn_ready,
+  output spb_msg_t        [NUM_LANES-1:0]             vn_channel,
+  output spb_msg_t        [NUM_LANES-1:0][SIB_MAX-1:0] vn_sibling,
+  output logic            [NUM_LANES-1:0][SIB_CNT_W-1:0] vn_count,
+  output spb_engine_cfg_t [NUM_LANES-1:0]             vn_cfg,
+  output spb_edge_tag_t   [NUM_LANES-1:0]             vn_tag,
+
+  // New C2V messages in the column domain
+  input  logic            [NUM_LANES-1:0]             c2v_valid,
+  output logic            [NUM_LANES-1:0]             c2v_ready,
+  input  spb_msg_t        [NUM_LANES-1:0]             c2v_msg,
+  input  spb_edge_tag_t   [NUM_LANES-1:0]             c2v_tag,
+
+  // Decisions
+  input  logic            [NUM_LANES-1:0]             dec_valid,
+  output logic            [NUM_LANES-1:0]             dec_ready,
+  input  logic            [NUM_LANES-1:0][SYM_W-1:0]  dec_sym,
+  input  spb_edge_tag_t   [NUM_LANES-1:0]             dec_tag,
+
+  // Row results
+  input  logic            [NUM_LANES-1:0]             row_valid,
+  output logic            [NUM_LANES-1:0]             row_ready,
+  input  logic            [NUM_LANES-1:0]             row_satisfied,
+  input  logic            [NUM_LANES-1:0][FRAME_W-1:0] row_frame,
+  input  logic            [NUM_LANES-1:0][LAYER_W-1:0] row_layer,
+  input  logic            [NUM_LANES-1:0][ITER_W-1:0] row_iter,
+
+  // Frame configuration by frame identifier
+  output spb_frame_info_t [NUM_FRAMES-1:0]            frame_info,
+
+  // Result record and information bits
+  output logic                                        res_valid,
+  input  logic                                        res_ready,
+  output spb_job_t                                    res_job,
+  output spb_status_e                                 res_status,
+  output logic [ITER_W-1:0]                           res_iters,
+  output spb_cause_e                                  res_cause,
+  output logic [LLR_CNT_W-1:0]                        res_info_bits,
+  output logic                                        bits_valid,
+  input  logic                                        bits_ready,
+  output logic [AXIS_DW-1:0]                          bits_data,
+  output logic                                        bits_last
+);
+
+  localparam int FORMER_PORT = NUM_LANES;
+  localparam int OUT_W       = 3;
+
+  // ---------------------------------------------------------------------------
+  // Frame table
+  // ---------------------------------------------------------------------------
+  spb_frame_info_t   [NUM_FRAMES-1:0]                stage_info_all;
+  spb_frame_info_t                                   stage_info;
+  logic              [NUM_DEC_SLOTS-1:0]             slot_start;
+  logic              [NUM_DEC_SLOTS-1:0]             slot_busy;
+  logic              [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame;
+  logic              [NUM_DEC_SLOTS-1:0]             slot_abort;
+  logic              [NUM_DEC_SLOTS-1:0]             slot_done;
+  spb_status_e       [NUM_DEC_SLOTS-1:0]             slot_status;
+  logic              [NUM_DEC_SLOTS-1:0][ITER_W-1:0] slot_iters;
+  logic              [NUM_FRAMES-1:0]                former_idle;
+
+  logic                                              head_valid;
+  logic                                              head_ready;
+  spb_job_t                                          head_job;
+  logic                                              head_has_frame;
+  logic              [FRAME_W-1:0]                   head_frame;
+  spb_status_e                                       head_status;
+  logic              [ITER_W-1:0]                    head_iters;
+  spb_cause_e                                        head_cause;
+  logic                                              head_free;
+
+  spb_frame_table u_frames (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .job_valid         (job_valid),
+    .job_ready         (job_ready),
+    .job               (job),
+    .job_hdr           (job_hdr),
+    .job_der           (job_der),
+    .abort_valid       (abort_valid),
+    .abort_seq         (abort_seq),
+    .stage_valid       (former_valid),
+    .stage_ready       (former_ready),
+    .stage_frame       (former_frame),
+    .stage_info        (stage_info),
+    .llr_fire          (llr_fire),
+    .llr_end           (llr_end),
+    .llr_abort         (llr_abort),
+    .llr_cause         (llr_cause),
+    .done_valid        (fdone_valid),
+    .done_ready        (fdone_ready),
+    .done_frame        (fdone_frame),
+    .done_abort        (fdone_abort),
+    .done_bad_poly     (fdone_bad_poly),
+    .stage_writes_idle (former_idle[fdone_frame]),
+    .slot_start        (slot_start),
+    .slot_busy         (slot_busy),
+    .slot_frame        (slot_frame),
+    .slot_abort        (slot_abort),
+    .slot_done         (slot_done),
+    .slot_status       (slot_status),
+    .slot_iters        (slot_iters),
+    .frame_info        (stage_info_all),
+    .rel_valid         (rel_valid),
+    .rel_copy          (rel_copy),
+    .out_valid         (head_valid),
+    .out_ready         (head_ready),
+    .out_job           (head_job),
+    .out_has_frame     (head_has_frame),
+    .out_frame         (head_frame),
+    .out_status        (head_status),
+    .out_iters         (head_iters),
+    .out_cause         (head_cause),
+    .out_free          (head_free)
+  );
+
+  assign frame_info    = stage_info_all;
+  assign former_gf256  = stage_info.cfg.gf256;
+  assign former_poly   = stage_info.cfg.poly;
+  assign former_nm     = stage_info.cfg.nm;
+  assign former_offset = stage_info.cfg.offset;
+  assign former_n      = stage_info.n;
+
+  // ---------------------------------------------------------------------------
+  // Former writes: channel messages, initial decisions and inverse tables
+  // ---------------------------------------------------------------------------
+  logic                     chan_word_q;
+  logic                     chan_last_word;
+  spb_frame_info_t          chan_info;
+  logic [NUM_FRAMES-1:0][OUT_W-1:0] former_out_q;
+
+  assign chan_info      = stage_info_all[chan_frame];
+  assign chan_last_word = !chan_info.cfg.wide || chan_word_q;
+
+  assign mem_wr_valid[FORMER_PORT] = chan_valid;
+  assign mem_wr_addr[FORMER_PORT]  = msg_addr(chan_info.chan_base, EDGE_W'(chan_col), chan_info.cfg.wide)
+                                   + MSG_AW'(chan_word_q);
+  assign mem_wr_data[FORMER_PORT]  = msg_to_word(chan_msg, chan_word_q);
+  assign mem_wr_user[FORMER_PORT]  = WR_USER_W'(chan_frame);
+  assign chan_ready                = mem_wr_ready[FORMER_PORT] && chan_last_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_word_q  <= 1'b0;
+      former_out_q <= '0;
+    end else begin
+      if (mem_wr_valid[FORMER_PORT] && mem_wr_ready[FORMER_PORT]) begin
+        chan_word_q <= !chan_last_word;
+      end
+      for (int f = 0; f < NUM_FRAMES; f++) begin
+        former_out_q[f] <= former_out_q[f]
+          + OUT_W'(mem_wr_valid[FORMER_PORT] && mem_wr_ready[FORMER_PORT]
+                   && chan_frame == FRAME_W'(unsigned'(f)))
+          - OUT_W'(mem_wr_done[FORMER_PORT]
+                   && mem_wr_done_user[FORMER_PORT][FRAME_W-1:0] == FRAME_W'(unsigned'(f)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NUM_FRAMES; f++) begin
+      former_idle[f] = (former_out_q[f] == '0);
+    end
+  end
+
+  // Inverse tables, written during staging and read by the issue stages
+  logic [NUM_DEC_SLOTS-1:0]              inv_rd_req;
+  logic [NUM_DEC_SLOTS-1:0][SYM_W-1:0]   inv_rd_addr;
+  logic [NUM_DEC_SLOTS-1:0][SYM_W-1:0]   inv_rd_data;
+  logic [NUM_FRAMES-1:0][SYM_W-1:0]      inv_rdata;
+
+  assign inv_ready = 1'b1;
+
+  for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_inv
+    localparam logic [FRAME_W-1:0] FRAME = FRAME_W'(f);
+
+    logic             req;
+    logic             we;
+    logic [SYM_W-1:0] addr;
+
+    always_comb begin
+      we   = inv_valid && inv_frame == FRAME;
+      req  = we;
+      addr = inv_sym;
+      for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+        if (!we && inv_rd_req[s] && slot_frame[s] == FRAME) begin
+          req  = 1'b1;
+          addr = inv_rd_addr[s];
+        end
+      end
+    end
+
+    spb_ram #(
+      .DEPTH (1 << SYM_W),
+      .WIDTH (SYM_W)
+    ) u_inv (
+      .clk   (clk),
+      .req   (req),
+      .we    (we),
+      .addr  (addr),
+      .wdata (inv_value),
+      .rdata (inv_rdata[f])
+    );
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+      inv_rd_data[s] = inv_rdata[slot_frame[s]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result routing: frame to slot, layer to hold slot
+  // ---------------------------------------------------------------------------
+  function automatic logic [SLOT_IDX_W-1:0] slot_of(input logic [FRAME_W-1:0] frame,
+                                                   input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] frames,
+                                                   input logic [NUM_DEC_SLOTS-1:0] busy);
+    logic [SLOT_IDX_W-1:0] slot;
+    slot = '0;
+    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+      if (busy[s] && frames[s] == frame) begin
+        slot = SLOT_IDX_W'(unsigned'(s));
+      end
+    end
+    return slot;
+  endfunction
+
+  logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0] dec_slot;
+  logic      [NUM_LANES-1:0][HOLD_W-1:0]     dec_hold;
+  spb_hold_t [NUM_LANES-1:0]                 dec_data;
+  logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0] row_slot;
+  logic      [NUM_LANES-1:0][HOLD_W-1:0]     row_hold;
+  logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0] wr_slot;
+  logic      [NUM_LANES-1:0][HOLD_W-1:0]     wr_hold;
+  logic      [NUM_LANES-1:0]                 wr_last;
+  logic      [NUM_LANES-1:0][POS_W-1:0]      dec_pos;
+
+  assign dec_ready = '1;
+  assign row_ready = '1;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      spb_frame_info_t dec_info;
+      spb_frame_info_t row_info;
+      dec_info    = stage_info_all[dec_tag[l].frame];
+      row_info    = stage_info_all[row_frame[l]];
+      dec_slot[l] = slot_of(dec_tag[l].frame, slot_frame, slot_busy);
+      dec_hold[l] = hold_index(dec_tag[l].iter[HOLD_W-1:0], dec_tag[l].layer[HOLD_W-1:0],
+                               dec_info.layers[HOLD_W-1:0]);
+      dec_pos[l]      = dec_tag[l].pos;
+      dec_data[l].col = dec_tag[l].col;
+      dec_data[l].sym = dec_sym[l];
+      row_slot[l] = slot_of(row_frame[l], slot_frame, slot_busy);
+      row_hold[l] = hold_index(row_iter[l][HOLD_W-1:0], row_layer[l][HOLD_W-1:0],
+                               row_info.layers[HOLD_W-1:0]);
+      {wr_slot[l], wr_hold[l], wr_last[l]} = mem_wr_done_user[l];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C2V writes, one or two words per message
+  // ---------------------------------------------------------------------------
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_c2v
+    logic            word_q;
+    logic            last_word;
+    spb_frame_info_t info;
+
+    assign info      = stage_info_all[c2v_tag[l].frame];
+    assign last_word = !info.cfg.wide || word_q;
+
+    assign mem_wr_valid[l] = c2v_valid[l];
+    assign mem_wr_addr[l]  = msg_addr(info.c2v_base, c2v_tag[l].edge_id, info.cfg.wide) + MSG_AW'(word_q);
+    assign mem_wr_data[l]  = msg_to_word(c2v_msg[l], word_q);
+    assign mem_wr_user[l]  = {slot_of(c2v_tag[l].frame, slot_frame, slot_busy),
+                              hold_index(c2v_tag[l].iter[HOLD_W-1:0], c2v_tag[l].layer[HOLD_W-1:0],
+                                         info.layers[HOLD_W-1:0]),
+                              last_word};
+    assign c2v_ready[l]    = mem_wr_ready[l] && last_word;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        word_q <= 1'b0;
+      end else if (mem_wr_valid[l] && mem_wr_ready[l]) begin
+        word_q <= !last_word;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decoding slots
+  // ---------------------------------------------------------------------------
+  spb_lane_edge_t [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0] lane_edge;
+  logic           [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0] lane_valid;
+  logic           [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0] lane_ready;
+
+  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0]              db_req;
+  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0]              db_we;
+  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][DBUF_AW-1:0] db_addr;
+  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][SYM_W-1:0]   db_wdata;
+  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][SYM_W-1:0]   db_rdata;
+
+  // Observation points for the bound checker and the testbench
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic [NUM_DEC_SLOTS-1:0]              obs_layer_start;
+  logic [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] obs_layer_seq;
+  logic [NUM_DEC_SLOTS-1:0]              obs_retire_valid;
+  logic [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] obs_retire_seq;
+  logic [NUM_DEC_SLOTS-1:0]              obs_disp_valid;
+  logic [NUM_DEC_SLOTS-1:0][EDGE_W-1:0]  obs_disp_edge;
+  logic [NUM_DEC_SLOTS-1:0]              obs_edge_wait;
+  logic [NUM_DEC_SLOTS-1:0][HOLD_SLOTS-1:0] obs_hold_written;
+`pragma diagnostic pop
+
+  for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_slot
+    localparam logic [SLOT_IDX_W-1:0] SLOT = SLOT_IDX_W'(s);
+
+    typedef enum logic [1:0] {
+      SL_IDLE  = 2'd0,
+      SL_RUN   = 2'd1,
+      SL_DRAIN = 2'd2
+    } slot_state_e;
+
+    slot_state_e      state_q;
+    spb_frame_info_t  info;
+    logic             fetch_flush;
+    logic             fetch_idle;
+    logic             edge_valid;
+    logic             edge_ready;
+    spb_fetch_edge_t  edge_data;
+    logic             issue_busy;
+    logic             stop;
+    logic [SEQ_G_W-1:0] completed;
+    logic [SEQ_G_W-1:0] retired;
+    logic [HOLD_SLOTS-1:0] hold_written;
+    logic             retire_done;
+    logic             disp_valid;
+    logic [HOLD_W-1:0] disp_hold;
+    logic [LANE_W-1:0] disp_lane;
+    logic [POS_W-1:0] disp_pos;
+    logic             disp_first;
+    logic             disp_row_last;
+    logic             disp_layer_last;
+    logic [EDGE_W-1:0] disp_edge;
+    logic [NUM_LANES-1:0] dec_mine;
+    logic [NUM_LANES-1:0] row_mine;
+    logic [NUM_LANES-1:0] wr_mine;
+
+    assign info        = stage_info_all[slot_frame[s]];
+    assign fetch_flush = (state_q == SL_RUN) && stop && !issue_busy;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q <= SL_IDLE;
+      end else begin
+        case (state_q)
+          SL_IDLE: begin
+            if (slot_start[s]) begin
+              state_q <= SL_RUN;
+            end
+          end
+          SL_RUN: begin
+            if (fetch_flush) begin
+              state_q <= SL_DRAIN;
+            end
+          end
+          SL_DRAIN: begin
+            if (retire_done && fetch_idle) begin
+              state_q <= SL_IDLE;
+            end
+          end
+          default: begin
+            state_q <= SL_IDLE;
+          end
+        endcase
+      end
+    end
+
+    assign slot_done[s] = (state_q == SL_DRAIN) && retire_done && fetch_idle;
+
+    spb_edge_fetch u_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (slot_start[s]),
+      .start_info   (info),
+      .flush        (fetch_flush),
+      .idle         (fetch_idle),
+      .et_req_valid (et_req_valid[s]),
+      .et_req_ready (et_req_ready[s]),
+      .et_req_copy  (et_req_copy[s]),
+      .et_req_addr  (et_req_addr[s]),
+      .et_rsp_valid (et_rsp_valid[s]),
+      .et_rsp_data  (et_rsp_data[s]),
+      .out_valid    (edge_valid),
+      .out_ready    (edge_ready),
+      .out_edge     (edge_data)
+    );
+
+    spb_layer_issue u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (slot_start[s]),
+      .start_frame     (slot_frame[s]),
+      .start_info      (info),
+      .stop            (stop),
+      .busy            (issue_busy),
+      .completed       (completed),
+      .retired         (retired),
+      .hold_written    (hold_written),
+      .edge_valid      (edge_valid),
+      .edge_ready      (edge_ready),
+      .edge_in         (edge_data),
+      .inv_req         (inv_rd_req[s]),
+      .inv_addr        (inv_rd_addr[s]),
+      .inv_rdata       (inv_rd_data[s]),
+      .disp_valid      (disp_valid),
+      .disp_hold       (disp_hold),
+      .disp_lane       (disp_lane),
+      .disp_pos        (disp_pos),
+      .disp_first      (disp_first),
+      .disp_row_last   (disp_row_last),
+      .disp_layer_last (disp_layer_last),
+      .disp_edge       (disp_edge),
+      .lane_valid      (lane_valid[s]),
+      .lane_ready      (lane_ready[s]),
+      .lane_edge       (lane_edge[s]),
+      .layer_start     (obs_layer_start[s]),
+      .layer_seq       (obs_layer_seq[s])
+    );
+
+    assign obs_disp_valid[s]   = disp_valid;
+    assign obs_disp_edge[s]    = disp_edge;
+    assign obs_edge_wait[s]    = (state_q == SL_RUN) && !stop && !issue_busy && !edge_valid;
+    assign obs_hold_written[s] = hold_written;
+
+    always_comb begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        dec_mine[l] = dec_valid[l] && slot_busy[s] && dec_slot[l] == SLOT;
+        row_mine[l] = row_valid[l] && slot_busy[s] && row_slot[l] == SLOT;
+        wr_mine[l]  = mem_wr_done[l] && wr_last[l] && wr_slot[l] == SLOT;
+      end
+    end
+
+    spb_layer_retire u_retire (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (slot_start[s]),
+      .start_info      (info),
+      .frame_abort     (slot_abort[s]),
+      .issue_busy      (issue_busy),
+      .disp_valid      (disp_valid),
+      .disp_hold       (disp_hold),
+      .disp_lane       (disp_lane),
+      .disp_pos        (disp_pos),
+      .disp_first      (disp_first),
+      .disp_row_last   (disp_row_last),
+      .disp_layer_last (disp_layer_last),
+      .dec_valid       (dec_mine),
+      .dec_hold        (dec_hold),
+      .dec_pos         (dec_pos),
+      .dec_data        (dec_data),
+      .row_valid       (row_mine),
+      .row_hold        (row_hold),
+      .row_satisfied   (row_satisfied),
+      .wr_valid        (wr_mine),
+      .wr_hold         (wr_hold),
+      .db_req          (db_req[s]),
+      .db_we           (db_we[s]),
+      .db_addr         (db_addr[s]),
+      .db_wdata        (db_wdata[s]),
+      .db_rdata        (db_rdata[s]),
+      .completed       (completed),
+      .retired         (retired),
+      .hold_written    (hold_written),
+      .stop            (stop),
+      .done            (retire_done),
+      .done_status     (slot_status[s]),
+      .done_iters      (slot_iters[s]),
+      .retire_valid    (obs_retire_valid[s]),
+      .retire_seq      (obs_retire_seq[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand gathers
+  // ---------------------------------------------------------------------------
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    logic           [NUM_DEC_SLOTS-1:0] src_valid;
+    logic           [NUM_DEC_SLOTS-1:0] src_ready;
+    spb_lane_edge_t [NUM_DEC_SLOTS-1:0] src_edge;
+
+    for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_src
+      assign src_valid[s]     = lane_valid[s][l];
+      assign src_edge[s]      = lane_edge[s][l];
+      assign lane_ready[s][l] = src_ready[s];
+    end
+
+    spb_operand_gather u_gather (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .src_valid    (src_valid),
+      .src_ready    (src_ready),
+      .src_edge     (src_edge),
+      .rd_req_valid (mem_rd_valid[l]),
+      .rd_req_ready (mem_rd_ready[l]),
+      .rd_req_addr  (mem_rd_addr[l]),
+      .rd_rsp_valid (mem_rsp_valid[l]),
+      .rd_rsp_ready (mem_rsp_ready[l]),
+      .rd_rsp_data  (mem_rsp_data[l]),
+      .vn_valid     (vn_valid[l]),
+      .vn_ready     (vn_ready[l]),
+      .vn_channel   (vn_channel[l]),
+      .vn_sibling   (vn_sibling[l]),
+      .vn_count     (vn_count[l]),
+      .vn_cfg       (vn_cfg[l]),
+      .vn_tag       (vn_tag[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision buffers and output
+  // ---------------------------------------------------------------------------
+  logic                                  out_db_req;
+  logic [FRAME_W-1:0]                    out_db_frame;
+  logic [DBUF_AW-1:0]                    out_db_addr;
+  logic [DBUF_BANKS-1:0][SYM_W-1:0]      out_db_rdata;
+
+  spb_dec_buf u_decisions (
+    .clk          (clk),
+    .former_we    (chan_valid && chan_ready),
+    .former_frame (chan_frame),
+    .former_col   (chan_col),
+    .former_sym   (chan_best),
+    .slot_frame   (slot_frame),
+    .ret_req      (db_req),
+    .ret_we       (db_we),
+    .ret_addr     (db_addr),
+    .ret_wdata    (db_wdata),
+    .ret_rdata    (db_rdata),
+    .out_req      (out_db_req),
+    .out_frame    (out_db_frame),
+    .out_addr     (out_db_addr),
+    .out_rdata    (out_db_rdata)
+  );
+
+  spb_output u_output (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .head_valid     (head_valid),
+    .head_ready     (head_ready),
+    .head_job       (head_job),
+    .head_has_frame (head_has_frame),
+    .head_frame     (head_frame),
+    .head_status    (head_status),
+    .head_iters     (head_iters),
+    .head_cause     (head_cause),
+    .head_free      (head_free),
+    .frame_info     (stage_info_all),
+    .db_req         (out_db_req),
+    .db_frame       (out_db_frame),
+    .db_addr        (out_db_addr),
+    .db_rdata       (out_db_rdata),
+    .res_valid      (res_valid),
+    .res_ready      (res_ready),
+    .res_job        (res_job),
+    .res_status     (res_status),
+    .res_iters      (res_iters),
+    .res_cause      (res_cause),
+    .res_info_bits  (res_info_bits),
+    .bits_valid     (bits_valid),
+    .bits_ready     (bits_ready),
+    .bits_data      (bits_data),
+    .bits_last      (bits_last)
+  );
+
+endmodule
