@@ -57,8 +57,6 @@ module spb_inline
   logic [NUM_SLOTS-1:0]                   shadow_free_evt;
   logic [NUM_SLOTS-1:0]                   validate_done_evt;
   logic                                   regs_abort_valid;
-  logic [RING_W-1:0]                      regs_abort_ring;
-  logic [TAG_W-1:0]                       regs_abort_tag;
   logic                                   accepted_inc;
   logic                                   completed_inc;
   logic                                   error_info_valid;
@@ -66,9 +64,16 @@ module spb_inline
   logic [7:0]                             jobs_in_flight;
   logic                                   core_idle;
   logic                                   prof_idle;
+  // An Inline abort names no ring or tag, and the ring register bus has no
+  // target in this build.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic [RING_W-1:0]                      regs_abort_ring;
+  logic [TAG_W-1:0]                       regs_abort_tag;
+  spb_rbus_req_t                          ring_rbus_req;
+`pragma diagnostic pop
   spb_rbus_req_t                          prof_rbus_req;
   spb_rbus_rsp_t                          prof_rbus_rsp;
-  spb_rbus_req_t                          ring_rbus_req;
   spb_rbus_rsp_t                          ring_rbus_rsp;
 
   logic                                   acc_valid;

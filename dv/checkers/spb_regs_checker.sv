@@ -46,11 +46,11 @@ module spb_regs_checker
 
   a_access_held: assert property (@(posedge clk) disable iff (!rst_n)
     apb_psel && apb_penable && !apb_pready
-    |=> apb_psel && apb_penable && $stable(apb_paddr) && $stable(apb_pwrite) && $stable(apb_pwdata))
+    |=> apb_psel && apb_penable && $stable(apb_paddr) && $stable(apb_pwrite) && (!apb_pwrite || $stable(apb_pwdata)))
     else $error("APB access changed before PREADY");
 
   a_setup_held: assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && !apb_penable |=> $stable(apb_paddr) && $stable(apb_pwrite) && $stable(apb_pwdata))
+    apb_psel && !apb_penable |=> $stable(apb_paddr) && $stable(apb_pwrite) && (!apb_pwrite || $stable(apb_pwdata)))
     else $error("APB address or data changed between setup and access");
 
   // ---------------------------------------------------------------------------

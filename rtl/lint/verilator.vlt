@@ -122,3 +122,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_inline.sv" -match "*'et_rsp_data'*"
 // An encode result takes its status and cause from the encoder's completion
 // and its job fields from the router's own copy of the job.
 lint_off -rule UNUSEDSIGNAL -file "*/spb_router_enc.sv" -match "*'done_cpl'*"
+
+// Decoder core side outputs
+// The inverse table size follows from the field, and a row result returns on
+// its own lane, so the former's end marker and the row check's lane field are
+// not read.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_dec_core.sv" -match "*'inv_last'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_dec_core.sv" -match "*'row_lane'*"

@@ -1,0 +1,28 @@
+// =============================================================================
+// spb_profile_mgr_ref_bind.sv : reference-count checker binding
+// =============================================================================
+
+bind spb_profile_mgr spb_profile_mgr_ref_checker u_profile_mgr_ref_checker (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .acc_valid    (acc_valid),
+  .acc_ready    (acc_ready),
+  .acc_copy     (acc_copy),
+  .rel_valid    (rel_valid),
+  .rel_copy     (rel_copy),
+  .copy_count_q (copy_count_q),
+  .copy_state_q (copy_state_q),
+  .slot_active_q(slot_active_q),
+  .cmd_commit   (cmd_commit),
+  .cmd_validate (cmd_validate),
+  .header_write (header_write),
+  .reg_shadow   (reg_shadow),
+  .val_active_q (val_active_q),
+  .val_copy_q   (val_copy_q),
+  .val_ram_req  (val_ram_req),
+  .val_ram_we   (val_ram_we),
+  .edge_busy    (edge_state_q != ED_IDLE),
+  .edge_slot_q  (edge_slot_q),
+  .edge_copy_q  (edge_copy_q),
+  .edge_dirty   (edge_dirty)
+);
