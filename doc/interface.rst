@@ -591,11 +591,12 @@ axi_bready and axis_out_tvalid are low, and irq is low.
 
 The first cycle after the synchronized reset ends is the first in which a port samples
 its inputs. An APB setup phase in that cycle completes in the next cycle without wait
-states, and so does an access that a manager held across the reset. A burst beat
-offered in that cycle is accepted in it (CTRL.ENABLE resets to 1), so a burst that
-arrives right after reset is accepted and completes as BAD_PROFILE with cause
-NOT_COMMITTED. axi_rready and axi_bready are high from that cycle on whenever the DMA
-can take a response, which includes every cycle in which nothing is outstanding.
+states, and so does an access that a manager held across the reset. axis_in_tready
+rises in the second cycle, so a burst beat offered from the first cycle on is accepted
+in the second (CTRL.ENABLE resets to 1). A burst that arrives right after reset is
+therefore accepted and completes as BAD_PROFILE with cause NOT_COMMITTED. axi_rready and
+axi_bready are high from the first cycle on whenever the DMA can take a response, which
+includes every cycle in which nothing is outstanding.
 
 Reset clears every register, ring index, reference count, lock and queue. RAM contents
 are not reset, so after reset every profile copy is DIRTY and uncommitted, every HARQ

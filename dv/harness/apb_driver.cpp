@@ -10,6 +10,8 @@ namespace tb {
 Apb::Apb(Bench& bench) : bench_(bench) { bench_.add_agent(this); }
 
 // EDGE_DATA waits for the edge-table RAM, every other register answers at once
+bool Apb::held_across_reset() const { return bench_.in_reset() || bench_.first_cycle_out_of_reset(); }
+
 int Apb::allowed_waits(uint32_t addr) const { return reg::is_edge_data(addr) ? reg::kEdgeDataWaits : 0; }
 
 // -----------------------------------------------------------------------------
@@ -102,7 +104,9 @@ void Apb::sample() {
           fail("APB read 0x%03x: unmapped read returned 0x%08x with PSLVERR, zero expected", addr_, t.apb_prdata);
         done_ = true;
         state_ = State::IDLE;
-      } else if (!bench_.in_reset() && ++waits_ > allowed_waits(addr_)) {
+      } else if (held_across_reset()) {
+        // Sampled as a setup phase in the first cycle after reset, so no wait state
+      } else if (++waits_ > allowed_waits(addr_)) {
         fail("APB %s 0x%03x: more than %d wait state(s)", write_ ? "write" : "read", addr_, allowed_waits(addr_));
       }
       break;

@@ -36,6 +36,7 @@ class Apb : public Agent {
 
   // Idle cycles drawn from 0 to max_gap before every access
   void set_max_gap(int cycles) { max_gap_ = cycles; }
+  bool held_across_reset() const;
   int allowed_waits(uint32_t addr) const;
 
   void drive() override;

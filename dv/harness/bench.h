@@ -104,6 +104,7 @@ class Bench {
   void reset(int low_cycles = 5);          // full sequence, returns in the first cycle out of reset
   bool in_reset() const { return !rst_n_ || edges_since_release_ < kSyncEdges; }
   bool first_cycle_out_of_reset() const { return rst_n_ && edges_since_release_ == kSyncEdges; }
+  bool second_cycle_out_of_reset() const { return rst_n_ && edges_since_release_ == kSyncEdges + 1; }
 
   // Agents and monitors in sample order
   void add_agent(Agent* agent) { agents_.push_back(agent); }

@@ -268,12 +268,22 @@ def plan_build(key):
         build.problem = f"build missing: {filelist} not found"
         return build
     sources += sorted(str(path) for path in Path("dv/model").glob("*.cpp"))
-    checkers = Path("dv/checkers/checkers.f")
+    # Binds to a module absent from a build do not elaborate, so each build
+    # may have its own checker list
+    checkers = Path("dv/checkers") / ("checkers_" + target + ".f")
+    if not checkers.is_file():
+        checkers = Path("dv/checkers/checkers.f")
     include = []
     for folder in ("dv/model", "dv/harness", "sw"):
         include += ["-CFLAGS", "-I" + str(ROOT / folder)]
+    # The tops generate a few very large C++ files: they build first and with
+    # more compile jobs, and their one-time construction code is compiled
+    # without optimization, which halves the build and changes no behaviour.
+    top_flags = [flag for flag in SIM_FLAGS]
+    top_flags[top_flags.index("-j") + 1] = "4"
+    top_flags += ["-MAKEFLAGS", "OPT_SLOW=-O0"]
     build.command = (
-        ["verilator", "--cc", "--exe", "--build"] + SIM_FLAGS
+        ["verilator", "--cc", "--exe", "--build"] + top_flags
         + ["--top-module", top, "-Mdir", str(mdir)]
         + include
         + ["-CFLAGS", "-DSPB_BUILD_" + target.upper()]
@@ -424,7 +434,7 @@ def main():
     except ValueError:
         print(f"bad SPB_JOBS '{os.environ['SPB_JOBS']}'")
         return 1
-    keys = sorted({test.build for test in tests if test.build})
+    keys = sorted({test.build for test in tests if test.build}, key=lambda key: (not key.startswith("top/"), key))
     builds = {}
     if keys:
         print(f"building {len(keys)} target(s), {build_jobs} at once", flush=True)
