@@ -67,12 +67,12 @@ sat(x) = min(x, 127) for the non-negative sums used below.
 The former turns the m combined bit LLRs of one codeword symbol into its channel message.
 
 The hard bit is h_i = 1 when lambda_i < 0, and 0 otherwise. The cost of a hypothesis a is
-the sum of |lambda_i| over the bits i where a_i differs from h_i, so the hard decision
+the sum of abs(lambda_i) over the bits i where a_i differs from h_i, so the hard decision
 costs 0.
 
 The bits are split into a low half (bits 0 to m/2 - 1) and a high half (bits m/2 to
 m - 1), each with 2^(m/2) values (8 for GF(64), 16 for GF(256)). The cost of a half value
-is the sum of |lambda_i| over the differing bits of that half (up to 4 x 127 = 508). Each
+is the sum of abs(lambda_i) over the differing bits of that half (up to 4 x 127 = 508). Each
 half list holds all values of its half, sorted by cost and, for equal costs, by the half
 value ascending.
 

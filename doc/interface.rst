@@ -290,23 +290,23 @@ CTRL.ENABLE stops acceptance only: jobs already accepted complete.
 Slot s (0 to 7) has its registers at 0x100 + 0x40.s. Header registers read and write the
 shadow copy.
 
-======  ===========  ======  =====  =====================================================
-Offset  Name         Access  Reset  Description
-======  ===========  ======  =====  =====================================================
-0x00    CMD          WO      -      [1:0] 1 VALIDATE, 2 COMMIT; other values PSLVERR
-0x04    STATUS       RO      0x4000 see below
-0x08    REFCNT       RO      0      [7:0] active copy count, [15:8] shadow copy count
-0x0C    FIELD        RW      0      [3:0] m, [24:16] poly
-0x10    SIZE         RW      0      [9:0] N, [25:16] M
-0x14    DECODE       RW      0      [5:0] n_m, [14:8] budget, [22:16] offset,
-                                    [29:24] iter_limit
-0x18    PUNCT01      RW      0      [9:0] P(0), [25:16] P(1)
-0x1C    PUNCT23      RW      0      [9:0] P(2), [25:16] P(3)
-0x20    EDGES        RW      0      [11:0] E, [16] encodable
-0x24    EDGE_PTR     RW      0      [11:0] index of the next EDGE_DATA access
-0x28    EDGE_DATA    RW      -      Edge entry at EDGE_PTR; EDGE_PTR then increments
-0x2C    LAYERS       RO      0      [9:0] layers of the shadow after validation
-======  ===========  ======  =====  =====================================================
+======  ===========  ======  ======  ====================================================
+Offset  Name         Access  Reset   Description
+======  ===========  ======  ======  ====================================================
+0x00    CMD          WO      -       [1:0] 1 VALIDATE, 2 COMMIT; other values PSLVERR
+0x04    STATUS       RO      0x4000  see below
+0x08    REFCNT       RO      0       [7:0] active copy count, [15:8] shadow copy count
+0x0C    FIELD        RW      0       [3:0] m, [24:16] poly
+0x10    SIZE         RW      0       [9:0] N, [25:16] M
+0x14    DECODE       RW      0       [5:0] n_m, [14:8] budget, [22:16] offset,
+                                     [29:24] iter_limit
+0x18    PUNCT01      RW      0       [9:0] P(0), [25:16] P(1)
+0x1C    PUNCT23      RW      0       [9:0] P(2), [25:16] P(3)
+0x20    EDGES        RW      0       [11:0] E, [16] encodable
+0x24    EDGE_PTR     RW      0       [11:0] index of the next EDGE_DATA access
+0x28    EDGE_DATA    RW      -       Edge entry at EDGE_PTR; EDGE_PTR then increments
+0x2C    LAYERS       RO      0       [9:0] layers of the shadow after validation
+======  ===========  ======  ======  ====================================================
 
 SLOT_STATUS fields:
 
@@ -389,23 +389,23 @@ Bit  Cause           Event
 
 A submission ring entry is a 32-byte descriptor, little-endian.
 
-=====  ======  ===============  ======================================================
-Word   Bits    Field            Meaning
-=====  ======  ===============  ======================================================
-0      0       op               0 decode, 1 encode
-0      3:1     slot             Profile slot
-0      5:4     rv               Redundancy version
-0      9:6     harq             HARQ process (decode)
-0      10      new_data         1: replace the HARQ buffer, 0: combine (decode)
-0      31:16   tag              Returned in the completion
-1      31:0    in_addr[31:0]    LLR buffer (decode) or info buffer (encode), any byte
+=====  ======  ================  ======================================================
+Word   Bits    Field             Meaning
+=====  ======  ================  ======================================================
+0      0       op                0 decode, 1 encode
+0      3:1     slot              Profile slot
+0      5:4     rv                Redundancy version
+0      9:6     harq              HARQ process (decode)
+0      10      new_data          1: replace the HARQ buffer, 0: combine (decode)
+0      31:16   tag               Returned in the completion
+1      31:0    in_addr[31:0]     LLR buffer (decode) or info buffer (encode), any byte
 2      7:0     in_addr[39:32]
-3      15:0    length           Bytes of the input buffer
-4      31:0    out_addr[31:0]   Output buffer, 16-byte aligned
+3      15:0    length            Bytes of the input buffer
+4      31:0    out_addr[31:0]    Output buffer, 16-byte aligned
 5      7:0     out_addr[39:32]
-6      31:0    harq_addr[31:0]  HARQ buffer of N.m bytes, 16-byte aligned (decode)
+6      31:0    harq_addr[31:0]   HARQ buffer of N.m bytes, 16-byte aligned (decode)
 7      7:0     harq_addr[39:32]
-=====  ======  ===============  ======================================================
+=====  ======  ================  ======================================================
 
 A decode job's input holds (N - P(RV)).m LLRs, one signed byte each, in transmitted
 order. An encode job's input holds K.m information bits packed from bit 0 of byte 0. A

@@ -12,23 +12,28 @@ package ``spb_pkg`` holds every size, field and type named here.
 
 The units of the two builds are listed below.
 
-====  =====================================  ===========  =======================================
-No    Modules                                Builds       Function
-====  =====================================  ===========  =======================================
-1     spb_regs, spb_profile_mgr              both         APB4 registers, slots, validation,
-                                                          derived tables, reference counts
-2     spb_ring_fe (Offload),                 per build    Job acceptance and completion order
-      spb_burst_fe (Inline), spb_retire
-3     spb_dma                                Offload      AXI4 manager
-4     spb_rate_rec, spb_harq                 both         Depuncturing, HARQ combining
-5     spb_sym_former                         both         Channel messages, GF tables of a frame
-6     spb_gf_perm, spb_gf_mul                both         Multiply and divide entry symbols
-7     spb_cn_array, spb_fb_unit, spb_ecn     both         Check node array
-8     spb_vn_unit, spb_vn_engine             both         Variable node steps
-9     spb_layer_sched, spb_msg_mem           both         Layered schedule, message memory
-10    spb_decision, spb_syndrome, spb_output both         Decisions, row results, packing
-11    spb_encoder                            Offload      Encoder
-====  =====================================  ===========  =======================================
+====  ==========================================  ===========  ======================================
+No    Modules                                     Builds       Function
+====  ==========================================  ===========  ======================================
+1     spb_regs, spb_profile_mgr                   both         APB4 registers, slots, validation,
+                                                               derived tables, reference counts
+2     spb_ring_fe, spb_ring_cq, spb_offload_io,   Offload      Rings, job acceptance, completion
+      spb_offload_seq, spb_offload_cpl,                        order, routing of encode and decode
+      spb_job_router                                           jobs
+2     spb_burst_fe, spb_burst_buf, spb_inline_io  Inline       Burst parser, job acceptance, output
+      spb_inline_seq, spb_out_packet                           packets
+3     spb_dma, spb_dma_rd_chan, spb_dma_wr_chan   Offload      AXI4 manager
+4     spb_rate_rec, spb_harq_ctl, spb_harq_mem    both         Depuncturing, HARQ combining, locks
+5     spb_sym_former, spb_former_lane,            both         Channel messages, GF tables of a
+      spb_gf_tables                                            frame
+6     spb_gf_perm, spb_gf_mul                     both         Multiply and divide entry symbols
+7     spb_cn_array, spb_fb_unit, spb_ecn          both         Check node array
+8     spb_vn_unit, spb_vn_engine                  both         Variable node steps
+9     spb_layer_sched, spb_msg_mem, spb_frame     both         Layered schedule, message memory
+      _table, spb_page_alloc, spb_edge_fetch
+10    spb_decision, spb_syndrome, spb_output      both         Decisions, row results, packing
+11    spb_encoder                                 Offload      Encoder
+====  ==========================================  ===========  ======================================
 
 ``spb_dec_core`` holds units 5 to 10. ``spb_ram`` wraps every RAM and ``spb_rst_sync``
 the reset synchronizer.

@@ -80,7 +80,47 @@ in dv/tests/known_failures.txt are reported as `KNOWN` and do not fail the run. 
 
 ## Measured Results
 
-RESULTS
+Every figure below was measured by the make target named with it. Cycle counts are at
+the clock of the design and come from the tests of `make test` unless another target is
+named.
+
+| Figure | Value | Measured by |
+| --- | --- | --- |
+| Check engine step interval, B = n_m and 2.n_m | n_m / 2 and n_m cycles (n_m = 8, 16, 32) | make test (ecn_interval, ecn_interval_gf64) |
+| FB unit row interval, degree 4, B = 2.n_m | n_m cycles | make test (fb_unit_interval) |
+| FB unit latency of a lone degree-4 row, n_m = 16, B = 32 | 89 cycles | make test (fb_unit_row_table) |
+| VN engine step interval | n_m cycles (n_m = 8 to 32) | make test (vn_engine tests) |
+| Former staging, test code (GF(64), N = 256, n_m = 16) | 565 cycles, 544 back to back | make test (sym_former_staging) |
+| Former staging, GF(256), N = 512, n_m = 32 | 2,133 cycles, 2,112 back to back | make test (sym_former_staging) |
+| Rate recovery throughput | 0.999 beats per cycle | make test (rate_rec_throughput) |
+| Encoder, test code, back to back | 703 cycles per job | make test (encoder_cycles) |
+| Profile validation, test code / 2,728 edges | 1,942 / 9,553 cycles | make test (profile manager tests) |
+| Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.347 dB (BP 1.535 dB, model 1.882 dB Eb/N0), LLR scale 8, offset 6 | make accuracy |
+| Formal proofs: reference counts, per-ring completion order, sorter output | all proved by k-induction (depths 2 to 4) | make formal |
+| Mutants (deliberate test bugs on copies) | 26 rows: 21 killed, 5 proved equivalent, none waived | make mutants |
+
+Synthesis results before placement, ASAP7 slow corner, 480 MHz (period 2,083 ps), with
+30% of the period on every port:
+
+| Unit | Cells | Area (um2) | Worst setup slack (ps) | Layout | Measured by |
+| --- | --- | --- | --- | --- | --- |
+| spb_ecn | 49,111 | 6,757 | +993 | not run | make synth UNIT=spb_ecn |
+| spb_former_lane | 8,339 | 1,210 | +1,027 | routed: +636 setup, +21 hold, 0 DRC | make synth / make pnr UNIT=spb_former_lane |
+| spb_vn_engine | 17,809 | 2,421 | +1,111 | not run | make synth UNIT=spb_vn_engine |
+| spb_profile_mgr | 132,230 | 15,001 + 90,429 in macros | -11 (port to port) | not run | make synth UNIT=spb_profile_mgr |
+| spb_regs | 1,006 | 146 | +560 | routed: +421 setup, +11 hold, 0 DRC | make synth / make pnr UNIT=spb_regs |
+
+## Implementation
+
+Implementation uses the OpenROAD flow with ASAP7 from one configuration (syn/config.mk)
+and one constraint file (syn/constraint.sdc). The clock is 480 MHz. Every port except the
+clock has a maximum delay of 30% of the period and a minimum delay of 5% on inputs and
+zero on outputs. There are no other timing exceptions. `make synth UNIT=<module>`
+synthesizes one unit and `make pnr UNIT=<module>` takes it to routing, checking setup and
+hold at the slow and fast corners, unrouted nets and router DRC. A design past 40,000
+cells is laid out unit by unit. The flow runs in a folder outside the repository
+(`SYN_WORK`, /tmp/spb_syn by default). For synthesis, `spb_ram` maps every array over
+4,096 bits to ASAP7 fakeram macros when `SPB_SYNTH_MACROS` is defined.
 
 ## Known Issues
 
