@@ -37,6 +37,9 @@ SIM_FLAGS = [
     "-MAKEFLAGS", "OPT_FAST=-O2",
     "-MAKEFLAGS", "OPT_GLOBAL=-O2",
     "-j", "2",
+    # Verilator otherwise joins the generated C++ into one file per compile
+    # job, and the joined files of the tops take over an hour to compile
+    "--output-groups", "0",
 ]
 
 
