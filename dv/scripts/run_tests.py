@@ -279,12 +279,13 @@ def plan_build(key):
     include = []
     for folder in ("dv/model", "dv/harness", "sw"):
         include += ["-CFLAGS", "-I" + str(ROOT / folder)]
-    # The tops generate a few very large C++ files: they build first and with
-    # more compile jobs, and their one-time construction code is compiled
-    # without optimization, which halves the build and changes no behaviour.
+    # The tops generate hundreds of large C++ files: they build first, with
+    # more compile jobs, at -O1 (gcc takes many times longer at -O2 on the
+    # flattened model), and their one-time construction code without
+    # optimization. None of this changes behaviour.
     top_flags = [flag for flag in SIM_FLAGS]
     top_flags[top_flags.index("-j") + 1] = "4"
-    top_flags += ["-MAKEFLAGS", "OPT_SLOW=-O0"]
+    top_flags += ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"]
     build.command = (
         ["verilator", "--cc", "--exe", "--build"] + top_flags
         + ["--top-module", top, "-Mdir", str(mdir)]
