@@ -32,6 +32,22 @@ Both builds have an APB4 register port, one interrupt and one clock.
                +------------------------> spb_encoder (Offload)
 ```
 
+## Features
+
+The features below run in the tests of `make test`, end to end through both tops where
+the build has them, with results compared bit for bit with the C++ reference model:
+
+* Profiles over GF(64) and GF(256) with N.m up to 4,096 bits, up to 2,728 edges, layers
+  of one to eight rows, loaded through APB, validated by a separate command and
+  committed atomically with reference counts per copy.
+* Decoding with n_m of 8 to 32, step budget up to 2.n_m, two frames in flight, convergence
+  and failure statuses and iteration counts equal to the model.
+* Depuncturing by redundancy version and saturating HARQ combining (on-chip in Inline,
+  in system memory in Offload).
+* Offload: four rings with priorities, descriptor fetch, completion records per ring,
+  encode jobs through the encoder.
+* Inline: bursts with a TUSER header and one output packet per job.
+
 ## Documents
 
 | Document | Contents |
@@ -66,7 +82,28 @@ make test
 It builds every unit testbench and both tops with Verilator and runs the test list
 (dv/tests/testlist.txt) on fixed seeds with assertions on and random initial state. It
 ends with one line `N passed, M failed`, where M counts unexpected failures. Tests listed
-in dv/tests/known_failures.txt are reported as `KNOWN` and do not fail the run. CI runs
+in dv/tests/known_failures.txt are reported as `The items below are open. Tests that fail are listed in dv/tests/known_failures.txt
+and do not fail `make test`.
+
+| Item | Reason |
+| --- | --- |
+| Layer latency goal of 128 cycles missed (dec_core_layer_latency) | Each decoding slot issues one edge per cycle ahead of the 89-cycle engine path, so a test-code layer takes 153 cycles on average. Throughput is within its target. |
+| reset_first_cycle_offload fails | The DMA holds axi_rready and axi_bready low while nothing is outstanding; the Interface Specification asks for high. |
+| reset_first_cycle_inline not rerun | The harness was corrected to the reset-exit rules of the Interface Specification, Section 7, after its last (failing) run. |
+| Code-change target (at most 64 idle cycles) not measured | No test counts idle cycles at the FB inputs yet. |
+| Reconfiguration soak (10,000 frames, random commits) not written | Needs the short profiles of both fields and a top-level test. |
+| Frame pairs above 32 pages cannot overlap | Design review R14; see the open points of the design review. |
+| Top-level tests for aborts, AXI error injection, several rings and Inline length errors not written | The harness has the hooks; the tests exist only at unit level. |
+| make coverage not available | The coverage flow and its 90% target are not set up. |
+| Full-design synthesis not run | spb_fb_sched_rom is inferred as an 8,192-bit ROM, which the flow refuses above 4,096 bits; the design is about 2.5 million cells with 48 check engines of 49,000 cells each. |
+| spb_profile_mgr misses timing by 11 ps alone | Port-to-port path of its register bus under 30% input and output budgets; inside the design the request comes from a flop, which was not checked. |
+| Netlist simulation and start-from-X check not run | Needs fakeram7 simulation models that hold read data. |
+| HARQ streams are serialized | The HARQ lock therefore never waits; the cost for back-to-back jobs on different processes is not measured. |
+| Formal gaps | Eventual completion, the two-context check engine wrapper and reset under traffic are not proved. |
+| Weight-4 edge-limit profile decodes far worse than BP at 3 dB | Seen on a few frames with make accuracy tooling; not diagnosed. |
+| Top builds take several minutes | The flattened model is large; it is compiled at -O1. |
+| Verible formatting not applied | The team layout differs from Verible's default style. |
+` and do not fail the run. CI runs
 `.ci/run`, which installs galois and runs `make lint`, `make elab` and `make test`.
 
 | Target | What it does |
@@ -86,6 +123,9 @@ named.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
+| Throughput, test code, 10 iterations, back to back (target 3,600) | 2,907 cycles per codeword | make test (dec_core_throughput) |
+| Layer latency, test code, B = 2.n_m (goal under 128) | 153 cycles on average, 183 at most, issue to last result | make test (dec_core_layer_latency, failing) |
+| Edge-table stall, weight-4 profile, both frames on one copy (design review R9) | 0 of 12,740 requests; 21,709 cycles per frame | make test (dec_core_r9_one_copy) |
 | Check engine step interval, B = n_m and 2.n_m | n_m / 2 and n_m cycles (n_m = 8, 16, 32) | make test (ecn_interval, ecn_interval_gf64) |
 | FB unit row interval, degree 4, B = 2.n_m | n_m cycles | make test (fb_unit_interval) |
 | FB unit latency of a lone degree-4 row, n_m = 16, B = 32 | 89 cycles | make test (fb_unit_row_table) |
@@ -124,4 +164,25 @@ cells is laid out unit by unit. The flow runs in a folder outside the repository
 
 ## Known Issues
 
-KNOWN
+The items below are open. Tests that fail are listed in dv/tests/known_failures.txt
+and do not fail `make test`.
+
+| Item | Reason |
+| --- | --- |
+| Layer latency goal of 128 cycles missed (dec_core_layer_latency) | Each decoding slot issues one edge per cycle ahead of the 89-cycle engine path, so a test-code layer takes 153 cycles on average. Throughput is within its target. |
+| reset_first_cycle_offload fails | The DMA holds axi_rready and axi_bready low while nothing is outstanding; the Interface Specification asks for high. |
+| reset_first_cycle_inline not rerun | The harness was corrected to the reset-exit rules of the Interface Specification, Section 7, after its last (failing) run. |
+| Code-change target (at most 64 idle cycles) not measured | No test counts idle cycles at the FB inputs yet. |
+| Reconfiguration soak (10,000 frames, random commits) not written | Needs the short profiles of both fields and a top-level test. |
+| Frame pairs above 32 pages cannot overlap | Design review R14; see the open points of the design review. |
+| Top-level tests for aborts, AXI error injection, several rings and Inline length errors not written | The harness has the hooks; the tests exist only at unit level. |
+| make coverage not available | The coverage flow and its 90% target are not set up. |
+| Full-design synthesis not run | spb_fb_sched_rom is inferred as an 8,192-bit ROM, which the flow refuses above 4,096 bits; the design is about 2.5 million cells with 48 check engines of 49,000 cells each. |
+| spb_profile_mgr misses timing by 11 ps alone | Port-to-port path of its register bus under 30% input and output budgets; inside the design the request comes from a flop, which was not checked. |
+| Netlist simulation and start-from-X check not run | Needs fakeram7 simulation models that hold read data. |
+| HARQ streams are serialized | The HARQ lock therefore never waits; the cost for back-to-back jobs on different processes is not measured. |
+| Formal gaps | Eventual completion, the two-context check engine wrapper and reset under traffic are not proved. |
+| Weight-4 edge-limit profile decodes far worse than BP at 3 dB | Seen on a few frames with make accuracy tooling; not diagnosed. |
+| Top builds take several minutes | The flattened model is large; it is compiled at -O1. |
+| Verible formatting not applied | The team layout differs from Verible's default style. |
+
