@@ -44,7 +44,7 @@ The findings and their status are listed below.
    * - R5
      - After a long layer, four short layers retire first and the layer at distance 5 reads a stale message.
      - high
-     - In-order retire pointer per frame: layer g issues only after every layer up to g - 5 has retired.
+     - Layer g issues only when every layer up to g - 4 has all its results in and layer g - 8 has retired, besides the masked hazards of distances 1 to 4.
      - dec_core_r5 on the irregular profile, with the pending-write checker bound to the scheduler.
    * - R6
      - Fixed 2,048-word regions reject in-spec profiles such as GF(256) N = 512 at n_m = 32.
@@ -74,7 +74,7 @@ The findings and their status are listed below.
    * - R11
      - A layer issued after the converging layer can change a decision before it is squashed, so a converged frame packs a decision that fails another row.
      - high
-     - Decisions and row results are held per layer and applied at in-order retirement; a squashed layer leaves no trace.
+     - Decisions and row results are held per layer and applied at in-order retirement; a squashed layer's decisions and row results are dropped, and its C2V writes land only in its frame's own pages, which are never read again.
      - dec_core tests, and every e2e test, compare decisions and iteration counts with the model.
    * - R12
      - An abort before write-back leaves the HARQ lock held for ever; an abort after its own write-back invalidates a buffer that the next job already locked.

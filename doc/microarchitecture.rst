@@ -111,13 +111,22 @@ retires (Section 2.4).
 --------------------------
 
 Layers of one frame are numbered by a global sequence g = iteration.L + layer. Layer g
-issues only when every layer up to g - 5 of its frame has retired and every layer g - d
-(d = 1 to 4) named in its hazard mask has finished its C2V writes. A layer retires in
-order once all its rows are done. At retirement its decisions are compared with the
-frame's decision buffer and written into it, and its row results update the frame's
-consecutive-row counter. A layer issued after the converging layer is squashed: its C2V
-writes are dropped (they are held until the layer is known not to be squashed), and its
-decisions and row results are discarded.
+issues only when every layer up to g - 4 has all its results in (C2V writes, decisions
+and row results), layer g - 8 has retired, and every layer g - d (d = 1 to 4) named in
+its hazard mask has finished its C2V writes. At most four layers of a frame therefore
+wait for results, and eight hold slots keep decisions until retirement. A layer
+retires in order once all its rows are done. At retirement its decisions are compared
+with the frame's decision buffer and written into it, and its row results update the
+frame's consecutive-row counter. The decision buffer has eight banks (column mod 8) per
+frame, and the output stage reads it rather than the message memory.
+
+A layer issued after the converging layer, or a layer of an aborted frame, is squashed.
+Its decisions and row results are dropped at retirement. Its C2V writes still land, but
+only in the frame's own pages, which are never read again, and the frame leaves its
+decoding slot only when none of its writes is pending. Holding the writes instead would
+need a buffer of up to 96 messages per layer.
+
+On the LLR stream, llr_abort and llr_cause are valid only on the last beat.
 
 2.5 Engine interfaces
 ---------------------

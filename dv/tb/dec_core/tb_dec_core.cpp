@@ -848,7 +848,9 @@ int run_test(VerilatedContext* ctx, const std::string& test, uint32_t seed) {
     const std::string mode = plusarg("copies", "one");
     const int other = mode == "one" ? 6 : 7;
     b.one_port_per_copy = true;
-    for (int i = 0; i < 4; ++i) b.add({"gf64_n682_w4", (i % 2) ? other : 6, LLR_CLEAN});
+    // Two frames of a weight-4 code must fit beside each other, so the small
+    // hazard code stands in for the full-length weight-4 code (27 pages).
+    for (int i = 0; i < 8; ++i) b.add({"irregular_r5", (i % 2) ? other : 6, LLR_RANDOM});
     note = "copies " + mode;
   } else {
     std::printf("FAIL %s: unknown test\n", test.c_str());

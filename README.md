@@ -125,7 +125,8 @@ named.
 | --- | --- | --- |
 | Throughput, test code, 10 iterations, back to back (target 3,600) | 2,907 cycles per codeword | make test (dec_core_throughput) |
 | Layer latency, test code, B = 2.n_m (goal under 128) | 153 cycles on average, 183 at most, issue to last result | make test (dec_core_layer_latency, failing) |
-| Edge-table stall, weight-4 profile, both frames on one copy (design review R9) | 0 of 12,740 requests; 21,709 cycles per frame | make test (dec_core_r9_one_copy) |
+| Edge-table stall, irregular weight-4 profile, both frames on one copy (design review R9) | 6,229 stalled request cycles of 34,512 requests; 64,803 cycles against 63,949 on two copies (+1.3%) | make test (dec_core_r9_one_copy, dec_core_r9_two_copies) |
+| Layers taken by the check node array, two test-code frames | about one every 18 cycles (n_m = 16) | make test (dec_core_throughput) |
 | Check engine step interval, B = n_m and 2.n_m | n_m / 2 and n_m cycles (n_m = 8, 16, 32) | make test (ecn_interval, ecn_interval_gf64) |
 | FB unit row interval, degree 4, B = 2.n_m | n_m cycles | make test (fb_unit_interval) |
 | FB unit latency of a lone degree-4 row, n_m = 16, B = 32 | 89 cycles | make test (fb_unit_row_table) |
