@@ -23,7 +23,7 @@ BUILD_DIR = Path("build")
 LOG_DIR = BUILD_DIR / "logs"
 
 DEFAULT_TIMEOUT = 300.0
-BUILD_TIMEOUT = 1800.0
+BUILD_TIMEOUT = 3600.0
 DEFAULT_BUILD_JOBS = 4
 TOPS = ("offload", "inline")
 
