@@ -101,7 +101,7 @@ and do not fail `make test`.
 | HARQ streams are serialized | The HARQ lock therefore never waits; the cost for back-to-back jobs on different processes is not measured. |
 | Formal gaps | Eventual completion, the two-context check engine wrapper and reset under traffic are not proved. |
 | Weight-4 edge-limit profile decodes far worse than BP at 3 dB | Seen on a few frames with make accuracy tooling; not diagnosed. |
-| Top builds take several minutes | The flattened model is large; it is compiled at -O1. |
+| make test runs far past its ten-minute aim | Each top model took 16 to 22 minutes to build on a loaded 8-core machine; the flattened model is large and is now compiled file by file at -O1, which has not been timed on a quiet machine. |
 | Verible formatting not applied | The team layout differs from Verible's default style. |
 ` and do not fail the run. CI runs
 `.ci/run`, which installs galois and runs `make lint`, `make elab` and `make test`.
@@ -184,6 +184,6 @@ and do not fail `make test`.
 | HARQ streams are serialized | The HARQ lock therefore never waits; the cost for back-to-back jobs on different processes is not measured. |
 | Formal gaps | Eventual completion, the two-context check engine wrapper and reset under traffic are not proved. |
 | Weight-4 edge-limit profile decodes far worse than BP at 3 dB | Seen on a few frames with make accuracy tooling; not diagnosed. |
-| Top builds take several minutes | The flattened model is large; it is compiled at -O1. |
+| make test runs far past its ten-minute aim | Each top model took 16 to 22 minutes to build on a loaded 8-core machine; the flattened model is large and is now compiled file by file at -O1, which has not been timed on a quiet machine. |
 | Verible formatting not applied | The team layout differs from Verible's default style. |
 
