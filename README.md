@@ -88,6 +88,7 @@ and do not fail `make test`.
 | Item | Reason |
 | --- | --- |
 | Layer latency goal of 128 cycles missed (dec_core_layer_latency) | Each decoding slot issues one edge per cycle ahead of the 89-cycle engine path, so a test-code layer takes 153 cycles on average. Throughput is within its target. |
+| e2e_large_frames_offload may exceed its time limit | It passes in 155,558 cycles but ran about 1,070 s in a slower build configuration. |
 | reset_first_cycle_offload fails | The DMA holds axi_rready and axi_bready low while nothing is outstanding; the Interface Specification asks for high. |
 | reset_first_cycle_inline not rerun | The harness was corrected to the reset-exit rules of the Interface Specification, Section 7, after its last (failing) run. |
 | Code-change target (at most 64 idle cycles) not measured | No test counts idle cycles at the FB inputs yet. |
