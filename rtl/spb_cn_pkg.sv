@@ -40,6 +40,11 @@ package spb_cn_pkg;
   // included, whatever the timing of the engines (2.dc - 1 for the schedule)
   localparam int FB_ROW_PEAK  = 2 * ROW_DEG_MAX - 1;
 
+  // Rows in flight, message slots and edge tags of one unit
+  localparam int FB_ROWS      = 8;
+  localparam int FB_SLOTS     = 48;
+  localparam int FB_TAGS      = 32;
+
   // U: row input, F and B: forward and backward partial, V: middle output
   typedef enum logic [1:0] {
     FB_U = 2'd0,

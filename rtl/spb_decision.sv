@@ -4,9 +4,7 @@
 
 module spb_decision
   import spb_pkg::*;
-#(
-  parameter int TAG_BITS = EDGE_TAG_W
-) (
+(
   input  logic                clk,
   input  logic                rst_n,
 
@@ -15,12 +13,12 @@ module spb_decision
   input  spb_msg_t            in_u,
   input  spb_msg_t            in_c2v,
   input  spb_engine_cfg_t     in_cfg,
-  input  logic [TAG_BITS-1:0] in_tag,
+  input  spb_edge_tag_t       in_tag,
 
   output logic                out_valid,
   input  logic                out_ready,
   output logic [SYM_W-1:0]    out_sym,
-  output logic [TAG_BITS-1:0] out_tag
+  output spb_edge_tag_t       out_tag
 );
 
   localparam int SLOTS  = 8;
@@ -45,7 +43,7 @@ module spb_decision
 
   typedef struct packed {
     logic [SYM_W-1:0]    sym;
-    logic [TAG_BITS-1:0] tag;
+    spb_edge_tag_t       tag;
   } result_t;
 
   // Candidate y follows x in listed order, so it wins only on a lower cost
@@ -73,7 +71,7 @@ module spb_decision
   logic [COST_W-1:0]       ctx_u_comp_q;
   logic [COST_W-1:0]       ctx_c_comp_q;
   logic [NM_MAX-1:0]       ctx_c_live_q;
-  logic [TAG_BITS-1:0]     ctx_tag_q;
+  spb_edge_tag_t           ctx_tag_q;
   logic [NM_W-1:0]         ctx_left_q;
   logic [CHUNK_W-1:0]      ctx_chunk_q;
   logic                    ctx_first_q;
@@ -169,7 +167,7 @@ module spb_decision
   logic [COST_W-1:0]    op_c_comp_q1;
   logic                 op_first_q1;
   logic                 op_last_q1;
-  logic [TAG_BITS-1:0]  op_tag_q1;
+  spb_edge_tag_t        op_tag_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,7 +202,7 @@ module spb_decision
   cand_t [SLOTS-1:0]   cost_c_q2;
   logic                cost_first_q2;
   logic                cost_last_q2;
-  logic [TAG_BITS-1:0] cost_tag_q2;
+  spb_edge_tag_t       cost_tag_q2;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
@@ -250,9 +248,9 @@ module spb_decision
   cand_t               tree_c_q5;
   logic [5:3]          tree_first_q;
   logic [5:3]          tree_last_q;
-  logic [TAG_BITS-1:0] tree_tag_q3;
-  logic [TAG_BITS-1:0] tree_tag_q4;
-  logic [TAG_BITS-1:0] tree_tag_q5;
+  spb_edge_tag_t       tree_tag_q3;
+  spb_edge_tag_t       tree_tag_q4;
+  spb_edge_tag_t       tree_tag_q5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,7 +300,7 @@ module spb_decision
   cand_t               final_u_q6;
   cand_t               final_c_q6;
   logic                final_valid_q6;
-  logic [TAG_BITS-1:0] final_tag_q6;
+  spb_edge_tag_t       final_tag_q6;
 
   assign best_u = tree_first_q[5] ? tree_u_q5 : pick(best_u_q, tree_u_q5);
   assign best_c = tree_first_q[5] ? tree_c_q5 : pick(best_c_q, tree_c_q5);

@@ -11,11 +11,7 @@
 module spb_fb_unit
   import spb_pkg::*;
   import spb_cn_pkg::*;
-#(
-  parameter int ROWS  = 8,
-  parameter int SLOTS = 48,
-  parameter int TAGS  = 32
-) (
+(
   input  logic            clk,
   input  logic            rst_n,
 
@@ -31,6 +27,11 @@ module spb_fb_unit
   output spb_edge_tag_t   out_tag
 );
 
+  // The unit has no parameters, so that a simulation build can compile it once
+  // for all lanes.
+  localparam int ROWS       = FB_ROWS;
+  localparam int SLOTS      = FB_SLOTS;
+  localparam int TAGS       = FB_TAGS;
   localparam int ROW_ID_W   = $clog2(ROWS);
   localparam int ROW_CNT_W  = $clog2(ROWS + 1);
   localparam int POOL_W     = $clog2(SLOTS);

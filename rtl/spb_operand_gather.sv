@@ -5,9 +5,7 @@
 module spb_operand_gather
   import spb_pkg::*;
   import spb_core_pkg::*;
-#(
-  parameter int DESC_DEPTH = 4
-) (
+(
   input  logic                                clk,
   input  logic                                rst_n,
 
@@ -33,6 +31,9 @@ module spb_operand_gather
   output spb_engine_cfg_t                     vn_cfg,
   output spb_edge_tag_t                       vn_tag
 );
+
+  // Read descriptors in flight
+  localparam int DESC_DEPTH = 4;
 
   typedef struct packed {
     spb_edge_tag_t        tag;

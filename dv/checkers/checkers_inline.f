@@ -20,14 +20,8 @@ dv/checkers/spb_former_lane_checker.sv
 dv/checkers/spb_sym_former_bind.sv
 dv/checkers/spb_vn_checker.sv
 dv/checkers/spb_vn_engine_bind.sv
-dv/checkers/spb_vn_unit_checker.sv
-dv/checkers/spb_vn_unit_bind.sv
 dv/checkers/spb_ecn_sorter_checker.sv
 dv/checkers/spb_ecn_checker.sv
 dv/checkers/spb_ecn_bind.sv
-dv/checkers/spb_fb_unit_checker.sv
-dv/checkers/spb_fb_unit_bind.sv
-dv/checkers/spb_decision_checker.sv
-dv/checkers/spb_decision_bind.sv
 dv/checkers/spb_syndrome_checker.sv
 dv/checkers/spb_syndrome_bind.sv

@@ -3,11 +3,17 @@ dv/checkers/spb_regs_checker.sv
 dv/checkers/spb_regs_bind.sv
 dv/checkers/spb_profile_mgr_checker.sv
 dv/checkers/spb_profile_mgr_bind.sv
+dv/checkers/spb_profile_mgr_ref_checker.sv
+dv/checkers/spb_profile_mgr_ref_bind.sv
+dv/checkers/spb_prof_validate_checker.sv
+dv/checkers/spb_prof_validate_bind.sv
 dv/checkers/spb_dma_fifo_checker.sv
 dv/checkers/spb_dma_checker.sv
 dv/checkers/spb_dma_bind.sv
 dv/checkers/spb_ring_cq_checker.sv
 dv/checkers/spb_ring_fe_bind.sv
+dv/checkers/spb_ring_cq_order_checker.sv
+dv/checkers/spb_ring_cq_order_bind.sv
 dv/checkers/spb_harq_ctl_checker.sv
 dv/checkers/spb_harq_ctl_bind.sv
 dv/checkers/spb_rate_rec_checker.sv
@@ -23,17 +29,19 @@ dv/checkers/spb_former_lane_checker.sv
 dv/checkers/spb_sym_former_bind.sv
 dv/checkers/spb_vn_checker.sv
 dv/checkers/spb_vn_engine_bind.sv
-dv/checkers/spb_vn_unit_checker.sv
-dv/checkers/spb_vn_unit_bind.sv
 dv/checkers/spb_ecn_sorter_checker.sv
 dv/checkers/spb_ecn_checker.sv
 dv/checkers/spb_ecn_bind.sv
-dv/checkers/spb_fb_unit_checker.sv
-dv/checkers/spb_fb_unit_bind.sv
-dv/checkers/spb_decision_checker.sv
-dv/checkers/spb_decision_bind.sv
+dv/checkers/spb_ecn_sorter_out_checker.sv
+dv/checkers/spb_ecn_sorter_out_bind.sv
 dv/checkers/spb_syndrome_checker.sv
 dv/checkers/spb_syndrome_bind.sv
+dv/checkers/spb_msg_mem_checker.sv
+dv/checkers/spb_msg_mem_bind.sv
+dv/checkers/spb_edge_fetch_checker.sv
+dv/checkers/spb_edge_fetch_bind.sv
+dv/checkers/spb_layer_sched_checker.sv
+dv/checkers/spb_layer_sched_bind.sv
 dv/checkers/spb_encoder_checker.sv
 dv/checkers/spb_encoder_bind.sv
 dv/checkers/spb_job_router_checker.sv

@@ -3,7 +3,7 @@
 // =============================================================================
 
 bind spb_decision spb_decision_checker #(
-  .TAG_BITS (TAG_BITS)
+  .TAG_BITS (spb_pkg::EDGE_TAG_W)
 ) u_decision_checker (
   .clk         (clk),
   .rst_n       (rst_n),

@@ -3,9 +3,9 @@
 // =============================================================================
 
 bind spb_fb_unit spb_fb_unit_checker #(
-  .ROWS  (ROWS),
-  .SLOTS (SLOTS),
-  .TAGS  (TAGS)
+  .ROWS  (spb_cn_pkg::FB_ROWS),
+  .SLOTS (spb_cn_pkg::FB_SLOTS),
+  .TAGS  (spb_cn_pkg::FB_TAGS)
 ) u_fb_unit_checker (
   .clk           (clk),
   .rst_n         (rst_n),

@@ -19,12 +19,15 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TESTLIST = Path("dv/tests/testlist.txt")
 KNOWN_FAILURES = Path("dv/tests/known_failures.txt")
-BUILD_DIR = Path("build")
+# SPB_BUILD_DIR lets several checkouts or users build side by side
+BUILD_DIR = Path(os.environ.get("SPB_BUILD_DIR", "build"))
 LOG_DIR = BUILD_DIR / "logs"
 
 DEFAULT_TIMEOUT = 300.0
 BUILD_TIMEOUT = 3600.0
 DEFAULT_BUILD_JOBS = 4
+TOP_COMPILE_JOBS = int(os.environ.get("SPB_TOP_JOBS", "4"))
+TB_COMPILE_JOBS = 2
 TOPS = ("offload", "inline")
 
 SIM_FLAGS = [
@@ -33,14 +36,20 @@ SIM_FLAGS = [
     "--x-initial", "unique",
     "--x-assign", "unique",
     "-O2",
-    "-CFLAGS", "-O2",
     "-MAKEFLAGS", "OPT_FAST=-O2",
+    "-MAKEFLAGS", "OPT_SLOW=-O1",
     "-MAKEFLAGS", "OPT_GLOBAL=-O2",
     "-j", "2",
     # Verilator otherwise joins the generated C++ into one file per compile
     # job, and the joined files of the tops take over an hour to compile
     "--output-groups", "0",
 ]
+
+
+def extra_flags(top):
+    """Verilator options from SPB_EXTRA_VFLAGS (coverage builds, for example),
+    with {top} standing for the build's top module."""
+    return [flag.replace("{top}", top) for flag in shlex.split(os.environ.get("SPB_EXTRA_VFLAGS", ""))]
 
 
 # -----------------------------------------------------------------------------
@@ -231,6 +240,32 @@ def read_flags(path):
     return flags
 
 
+def hierarchical_command(top, mdir, arguments, compile_jobs):
+    """Shell command of a hierarchical build (units listed in a hier.vlt are
+    verilated on their own and shared by their instances). Verilator's own
+    make rules regenerate a unit twice at once under -j, so the verilation
+    runs serially and only the C++ compile runs in parallel."""
+    verilate = ["verilator", "--cc", "--exe", "--hierarchical"]
+    make_arguments = []
+    index = 0
+    while index < len(arguments):
+        if arguments[index] == "-MAKEFLAGS":
+            make_arguments.append(arguments[index + 1])
+            index += 2
+        elif arguments[index] == "-j":
+            index += 2
+        else:
+            verilate.append(arguments[index])
+            index += 1
+    make = ["make", "-C", str(mdir), "-f", "V" + top + "_hier.mk"]
+    steps = [
+        verilate,
+        make + ["-j", "1", "hier_verilation"],
+        make + ["-j", str(compile_jobs), "hier_build"] + make_arguments,
+    ]
+    return ["bash", "-c", " && ".join(shlex.join(step) for step in steps)]
+
+
 def plan_build(key):
     kind, target = key.split("/", 1)
     build = Build(key)
@@ -251,13 +286,20 @@ def plan_build(key):
             # --binary turns timing on by itself, so it is turned off here. A
             # testbench with delays asks for --timing in its flags or file list.
             mode = ["--binary", "--no-timing"]
-        build.command = (
-            ["verilator"] + mode + SIM_FLAGS
+        arguments = (
+            SIM_FLAGS
             + ["--top-module", top, "-Mdir", str(mdir)]
+            + ["-CFLAGS", "-I" + str(ROOT / "dv/model"), "-CFLAGS", "-I" + str(ROOT / "dv/tb/common")]
             + read_flags(unit_dir / "flags")
             + ["-f", str(filelist)]
+            + extra_flags(top)
             + sources
         )
+        hier = unit_dir / "hier.vlt"
+        if sources and hier.is_file():
+            build.command = hierarchical_command(top, mdir, arguments + [str(hier)], TB_COMPILE_JOBS)
+        else:
+            build.command = ["verilator"] + mode + arguments
         build.binary = mdir / ("V" + top)
         return build
 
@@ -279,23 +321,23 @@ def plan_build(key):
     include = []
     for folder in ("dv/model", "dv/harness", "sw"):
         include += ["-CFLAGS", "-I" + str(ROOT / folder)]
-    # The tops generate hundreds of large C++ files: they build first, with
-    # more compile jobs, at -O1 (gcc takes many times longer at -O2 on the
-    # flattened model), and their one-time construction code without
-    # optimization. None of this changes behaviour.
-    top_flags = [flag for flag in SIM_FLAGS]
-    top_flags[top_flags.index("-j") + 1] = "4"
-    top_flags += ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"]
-    build.command = (
-        ["verilator", "--cc", "--exe", "--build"] + top_flags
+    # The lane units listed in dv/harness/hier.vlt are compiled once and shared
+    # by their instances. The tops compile at -O1 (gcc takes many times longer
+    # at -O2 on the large model) and their one-time settle and construction
+    # code without optimization. None of this changes behaviour.
+    arguments = (
+        SIM_FLAGS
+        + ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
         + ["--top-module", top, "-Mdir", str(mdir)]
         + include
         + ["-CFLAGS", "-DSPB_BUILD_" + target.upper()]
         + read_flags(Path("dv/harness/flags"))
-        + ["-f", str(filelist)]
+        + ["dv/harness/hier.vlt", "-f", str(filelist)]
         + (["-f", str(checkers)] if checkers.is_file() else [])
+        + extra_flags(top)
         + sources
     )
+    build.command = hierarchical_command(top, mdir, arguments, TOP_COMPILE_JOBS)
     build.binary = mdir / ("V" + top)
     return build
 

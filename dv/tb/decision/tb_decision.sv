@@ -21,9 +21,7 @@ module tb_decision
   output logic [EDGE_TAG_W-1:0]              out_tag
 );
 
-  spb_decision #(
-    .TAG_BITS (EDGE_TAG_W)
-  ) u_dut (
+  spb_decision u_dut (
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (in_valid),

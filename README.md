@@ -82,29 +82,7 @@ make test
 It builds every unit testbench and both tops with Verilator and runs the test list
 (dv/tests/testlist.txt) on fixed seeds with assertions on and random initial state. It
 ends with one line `N passed, M failed`, where M counts unexpected failures. Tests listed
-in dv/tests/known_failures.txt are reported as `The items below are open. Tests that fail are listed in dv/tests/known_failures.txt
-and do not fail `make test`.
-
-| Item | Reason |
-| --- | --- |
-| Layer latency goal of 128 cycles missed (dec_core_layer_latency) | Each decoding slot issues one edge per cycle ahead of the 89-cycle engine path, so a test-code layer takes 153 cycles on average. Throughput is within its target. |
-| e2e_large_frames_offload may exceed its time limit | It passes in 155,558 cycles but ran about 1,070 s in a slower build configuration. |
-| reset_first_cycle_offload fails | The DMA holds axi_rready and axi_bready low while nothing is outstanding; the Interface Specification asks for high. |
-| reset_first_cycle_inline not rerun | The harness was corrected to the reset-exit rules of the Interface Specification, Section 7, after its last (failing) run. |
-| Code-change target (at most 64 idle cycles) not measured | No test counts idle cycles at the FB inputs yet. |
-| Reconfiguration soak (10,000 frames, random commits) not written | Needs the short profiles of both fields and a top-level test. |
-| Frame pairs above 32 pages cannot overlap | Design review R14; see the open points of the design review. |
-| Top-level tests for aborts, AXI error injection, several rings and Inline length errors not written | The harness has the hooks; the tests exist only at unit level. |
-| make coverage not available | The coverage flow and its 90% target are not set up. |
-| Full-design synthesis not run | spb_fb_sched_rom is inferred as an 8,192-bit ROM, which the flow refuses above 4,096 bits; the design is about 2.5 million cells with 48 check engines of 49,000 cells each. |
-| spb_profile_mgr misses timing by 11 ps alone | Port-to-port path of its register bus under 30% input and output budgets; inside the design the request comes from a flop, which was not checked. |
-| Netlist simulation and start-from-X check not run | Needs fakeram7 simulation models that hold read data. |
-| HARQ streams are serialized | The HARQ lock therefore never waits; the cost for back-to-back jobs on different processes is not measured. |
-| Formal gaps | Eventual completion, the two-context check engine wrapper and reset under traffic are not proved. |
-| Weight-4 edge-limit profile decodes far worse than BP at 3 dB | Seen on a few frames with make accuracy tooling; not diagnosed. |
-| make test runs far past its ten-minute aim | Each top model took 16 to 22 minutes to build on a loaded 8-core machine; the flattened model is large and is now compiled file by file at -O1, which has not been timed on a quiet machine. |
-| Verible formatting not applied | The team layout differs from Verible's default style. |
-` and do not fail the run. CI runs
+in dv/tests/known_failures.txt are reported as KNOWN and do not fail the run. CI runs
 `.ci/run`, which installs galois and runs `make lint`, `make elab` and `make test`.
 
 | Target | What it does |
