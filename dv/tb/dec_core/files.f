@@ -36,6 +36,7 @@ rtl/spb_dec_core.sv
 dv/tb/dec_core/spb_cn_array_standin.sv
 dv/tb/dec_core/tb_dec_core.sv
 dv/tb/dec_core/tb_monitor.sv
+dv/tb/dec_core/tb_directed_monitor.sv
 dv/checkers/spb_layer_sched_checker.sv
 dv/checkers/spb_layer_sched_bind.sv
 dv/checkers/spb_msg_mem_checker.sv

@@ -228,6 +228,7 @@ struct JobSpec {
   bool abort_late = false;  // abort once the stream is in, while earlier jobs decode
   int abort_delay = 200;    // cycles from the end of the stream to a late abort
   bool llr_abort = false;   // end the stream with an abort beat
+  std::vector<int8_t> llr;   // given LLRs in place of generated ones
 };
 
 struct Expect {
@@ -367,7 +368,7 @@ class Bench {
       j.expect.status = kStatusBad;
       j.expect.cause = spec.copy_cause;
     } else {
-      j.llr = make_llr(*c, spec.kind, spec.snr_db, rng_);
+      j.llr = spec.llr.empty() ? make_llr(*c, spec.kind, spec.snr_db, rng_) : spec.llr;
       if (spec.abort_at >= 0 || spec.abort_late) {
         j.expect.status = kStatusAbort;
         j.expect.cause = kCauseSwAbort;
@@ -766,6 +767,8 @@ double average_interval(const std::vector<uint64_t>& t, size_t skip) {
   return double(t.back() - t[skip]) / double(t.size() - 1 - skip);
 }
 
+#include "tb_dec_core_directed.h"
+
 int run_test(VerilatedContext* ctx, const std::string& test, uint32_t seed) {
   Bench b(ctx, test, seed);
   b.debug_ = plusarg("debug", "0") != "0";
@@ -852,6 +855,7 @@ int run_test(VerilatedContext* ctx, const std::string& test, uint32_t seed) {
     // hazard code stands in for the full-length weight-4 code (27 pages).
     for (int i = 0; i < 8; ++i) b.add({"irregular_r5", (i % 2) ? other : 6, LLR_RANDOM});
     note = "copies " + mode;
+  } else if (directed_setup(test, b, seed)) {
   } else {
     std::printf("FAIL %s: unknown test\n", test.c_str());
     return 1;
@@ -871,6 +875,7 @@ int run_test(VerilatedContext* ctx, const std::string& test, uint32_t seed) {
 
   std::printf("%s: %llu cycles, %d converged, %d failed frames expected\n", test.c_str(),
               (unsigned long long)cycles, b.converged(), b.failed_frames());
+  if (!directed_check(test, b)) return 1;
   if (test == "sched_throughput") {
     const double avg = average_interval(b.result_cycles(), 2);
     std::printf("%s: %.1f cycles per codeword after the first two frames (target 3600)\n", test.c_str(), avg);

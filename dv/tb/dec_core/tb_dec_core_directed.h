@@ -1,0 +1,616 @@
+// =============================================================================
+// tb_dec_core_directed.h : directed decoder core cases
+// =============================================================================
+// tb_dec_core.cpp includes this file inside its unnamed namespace, after the
+// bench, so the cases can use the bench and its model hooks directly.
+
+// -----------------------------------------------------------------------------
+// Probe records
+// -----------------------------------------------------------------------------
+constexpr uint64_t kNever = ~0ull;
+constexpr int kLongLayer = 9;
+constexpr int kShortLayer = 10;
+constexpr int kSwitchIdleLimit = 64;
+
+struct EdgeEvent {
+  uint64_t cycle = 0;
+  int job = -1;
+  int iter = 0;
+  int layer = 0;
+  int col = 0;
+  int sym = 0;
+};
+
+struct RetireEvent {
+  uint64_t cycle = 0;
+  int kind = 0;
+  int slot = 0;
+  int seq = 0;
+};
+
+struct Probes {
+  bool keep_edges = false;
+  int frame_job[4] = {-1, -1, -1, -1};
+  std::vector<uint64_t> accept;
+  std::vector<uint64_t> stage_start;
+  std::vector<uint64_t> stage_done;
+  std::vector<uint64_t> first_edge;
+  std::vector<uint64_t> last_edge;
+  std::vector<uint8_t> busy;
+  std::vector<EdgeEvent> c2v;
+  std::vector<EdgeEvent> dec;
+  std::vector<RetireEvent> retire;
+};
+
+Probes g_probe;
+
+void probe_set(std::vector<uint64_t>& v, int index, uint64_t value) {
+  if (index < 0) return;
+  if (int(v.size()) <= index) v.resize(size_t(index) + 1, kNever);
+  v[size_t(index)] = value;
+}
+
+uint64_t probe_get(const std::vector<uint64_t>& v, int index) {
+  return index >= 0 && index < int(v.size()) ? v[size_t(index)] : kNever;
+}
+
+void probe_cn(int valid, int fire, int frames) {
+  Probes& p = g_probe;
+  if (p.busy.size() <= g_cycle) p.busy.resize(size_t(g_cycle) + 1, 0);
+  p.busy[size_t(g_cycle)] = valid != 0;
+  for (int l = 0; l < 8; ++l) {
+    if (!((fire >> l) & 1)) continue;
+    const int job = p.frame_job[(frames >> (2 * l)) & 3];
+    if (probe_get(p.first_edge, job) == kNever) probe_set(p.first_edge, job, g_cycle);
+    probe_set(p.last_edge, job, g_cycle);
+  }
+}
+
+void probe_stage(int kind, int frame) {
+  Probes& p = g_probe;
+  if (kind == 0) {
+    p.accept.push_back(g_cycle);
+  } else if (kind == 1) {
+    p.frame_job[frame] = int(p.stage_start.size());
+    p.stage_start.push_back(g_cycle);
+  } else {
+    probe_set(p.stage_done, p.frame_job[frame], g_cycle);
+  }
+}
+
+void probe_edge(int kind, int frame, int iter, int layer, int col, int sym) {
+  if (!g_probe.keep_edges) return;
+  EdgeEvent e;
+  e.cycle = g_cycle;
+  e.job = g_probe.frame_job[frame];
+  e.iter = iter;
+  e.layer = layer;
+  e.col = col;
+  e.sym = sym;
+  (kind == 0 ? g_probe.c2v : g_probe.dec).push_back(e);
+}
+
+void probe_retire(int kind, const char* where, int seq) {
+  RetireEvent r;
+  r.cycle = g_cycle;
+  r.kind = kind;
+  r.slot = std::strstr(where, "g_slot[1]") ? 1 : 0;
+  r.seq = seq;
+  g_probe.retire.push_back(r);
+}
+
+}  // namespace
+
+extern "C" void spb_tb_probe_cn(int valid, int fire, int frames) { probe_cn(valid, fire, frames); }
+extern "C" void spb_tb_probe_stage(int kind, int frame) { probe_stage(kind, frame); }
+extern "C" void spb_tb_probe_edge(int kind, int frame, int iter, int layer, int col, int sym) {
+  probe_edge(kind, frame, iter, layer, col, sym);
+}
+extern "C" void spb_tb_probe_retire(int kind, const char* where, int seq) { probe_retire(kind, where, seq); }
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// Stimulus
+// -----------------------------------------------------------------------------
+// The all-zero word is a codeword of every linear code, so profiles without
+// pivots still get noisy frames with a known answer.
+std::vector<int8_t> zero_word_llr(const Code& c, double sigma, std::mt19937& rng, double scale = 4.0) {
+  std::normal_distribution<double> noise(0.0, sigma);
+  std::vector<int8_t> llr(size_t(c.prof.n) * size_t(c.prof.m));
+  for (auto& x : llr) {
+    const double y = 1.0 + noise(rng);
+    x = int8_t(std::max(-127.0, std::min(127.0, std::round(2.0 * y / (sigma * sigma) * scale))));
+  }
+  return llr;
+}
+
+// One LLR per line, codeword order
+std::vector<int8_t> read_llr(const std::string& path, const Code& c) {
+  FILE* f = std::fopen(path.c_str(), "r");
+  if (!f) throw std::runtime_error(path + ": cannot open");
+  std::vector<int8_t> llr;
+  char line[256];
+  while (std::fgets(line, sizeof line, f)) {
+    if (line[0] == '#') continue;
+    char* at = line;
+    for (char* end = nullptr;; at = end) {
+      const long x = std::strtol(at, &end, 10);
+      if (end == at) break;
+      llr.push_back(int8_t(x));
+    }
+  }
+  std::fclose(f);
+  if (llr.size() != size_t(c.prof.n) * size_t(c.prof.m))
+    throw std::runtime_error(path + ": " + std::to_string(llr.size()) + " LLRs, expected N.m");
+  return llr;
+}
+
+JobSpec given(const std::string& name, int copy, const std::vector<int8_t>& llr) {
+  JobSpec s;
+  s.code = name;
+  s.copy = copy;
+  s.llr = llr;
+  return s;
+}
+
+// -----------------------------------------------------------------------------
+// Reference decoder run one layer past convergence
+// -----------------------------------------------------------------------------
+// Same steps as spb::decode. After the converging layer it runs the next layer
+// once more and records that layer's decisions without applying them, which is
+// what the hardware computes for the layer it squashes.
+struct PastResult {
+  int margin = 1000;   // smallest lead of a squashed decision's stored symbol, -1 for a flip
+  int status = spb::ST_FAILED;
+  int iters = 0;
+  int layer = -1;
+  std::vector<uint8_t> decision;
+  std::vector<std::pair<int, uint8_t>> next;
+};
+
+PastResult decode_past(const spb::Profile& prof, const spb::Derived& der, const std::vector<int8_t>& llr) {
+  const spb::EngineCfg cfg = spb::engine_cfg(prof);
+  const spb::Gf gf(prof.m, prof.poly);
+  std::vector<spb::Msg> channel(size_t(prof.n));
+  PastResult res;
+  res.iters = prof.iter_limit;
+  res.decision.resize(size_t(prof.n));
+  for (int v = 0; v < prof.n; ++v) {
+    channel[size_t(v)] = spb::former(&llr[size_t(v) * size_t(prof.m)], cfg);
+    res.decision[size_t(v)] = channel[size_t(v)].e[0].sym;
+  }
+  std::vector<spb::Msg> c2v(der.entry.size());
+  int counter = 0;
+  bool converged = false;
+
+  for (int iter = 1; iter <= prof.iter_limit + 1; ++iter) {
+    for (int layer = 0; layer < der.layers; ++layer) {
+      if (!converged && iter > prof.iter_limit) return res;
+      const int row_end = der.layer_first_row[size_t(layer)] + der.layer_rows[size_t(layer)];
+      for (int row = der.layer_first_row[size_t(layer)]; row < row_end; ++row) {
+        const int first = der.row_first_edge[size_t(row)];
+        const int dc = der.row_degree[size_t(row)];
+        std::vector<spb::Msg> u(static_cast<size_t>(dc)), u_check(static_cast<size_t>(dc));
+        for (int i = 0; i < dc; ++i) {
+          const int e = first + i;
+          const uint32_t x = der.entry[size_t(e)];
+          spb::Msg msg = channel[size_t(spb::edge_col(x))];
+          for (int s = spb::edge_link(x); s != e; s = spb::edge_link(der.entry[size_t(s)])) {
+            if (iter == 1 && der.edge_layer[size_t(s)] > layer) continue;
+            msg = spb::vn(msg, c2v[size_t(s)], cfg);
+          }
+          u[size_t(i)] = msg;
+          u_check[size_t(i)] = spb::permute(msg, uint8_t(spb::edge_coef(x)), gf, false);
+        }
+        const std::vector<spb::Msg> v_check = spb::fb_row(u_check, cfg);
+        uint8_t syndrome = 0;
+        bool unchanged = true;
+        std::vector<uint8_t> d(static_cast<size_t>(dc));
+        for (int i = 0; i < dc; ++i) {
+          const uint32_t x = der.entry[size_t(first + i)];
+          const uint8_t coef = uint8_t(spb::edge_coef(x));
+          c2v[size_t(first + i)] = spb::permute(v_check[size_t(i)], coef, gf, true);
+          d[size_t(i)] = spb::decide(u[size_t(i)], c2v[size_t(first + i)], cfg);
+          syndrome ^= gf.mul(coef, d[size_t(i)]);
+          if (d[size_t(i)] != res.decision[size_t(spb::edge_col(x))]) unchanged = false;
+        }
+        for (int i = 0; i < dc; ++i) {
+          const int col = spb::edge_col(der.entry[size_t(first + i)]);
+          if (converged) {
+            res.next.push_back({col, d[size_t(i)]});
+            const spb::Msg total = spb::vn(u[size_t(i)], c2v[size_t(first + i)], cfg);
+            const bool kept = total.e[0].sym == res.decision[size_t(col)];
+            res.margin = std::min(res.margin, kept ? int(total.e[1].cost) : -1);
+          } else {
+            res.decision[size_t(col)] = d[size_t(i)];
+          }
+        }
+        if (!converged) counter = syndrome == 0 && unchanged ? std::min(counter + 1, prof.mrows) : 0;
+      }
+      if (converged) return res;
+      if (counter >= prof.mrows) {
+        converged = true;
+        res.status = spb::ST_CONVERGED;
+        res.iters = iter;
+        res.layer = layer;
+      }
+    }
+  }
+  return res;
+}
+
+std::vector<uint8_t> symbol_bits(const std::vector<uint8_t>& symbols, int m) {
+  std::vector<uint8_t> bits;
+  for (uint8_t s : symbols)
+    for (int i = 0; i < m; ++i) bits.push_back(uint8_t((s >> i) & 1));
+  return bits;
+}
+
+// -----------------------------------------------------------------------------
+// Search for a squashed layer that flips a decision
+// -----------------------------------------------------------------------------
+// Random steps on the LLRs of the columns around layer 10 that keep the frame
+// converging at layer 9 and never widen the smallest decision margin of the
+// squashed layer, until that layer decides a symbol other than the stored one.
+// Noisy frames alone practically never do this.
+bool climb_to_flip(const Code& c, std::vector<int8_t>& llr, int steps, uint32_t seed) {
+  const spb::Derived& d = c.der;
+  std::vector<int> cols;
+  const int row_end = d.layer_first_row[size_t(kShortLayer)] + d.layer_rows[size_t(kShortLayer)];
+  for (int row = d.layer_first_row[size_t(kShortLayer)]; row < row_end; ++row) {
+    for (int e = d.row_first_edge[size_t(row)]; e < d.row_first_edge[size_t(row)] + d.row_degree[size_t(row)]; ++e) {
+      cols.push_back(spb::edge_col(d.entry[size_t(e)]));
+      for (int s = spb::edge_link(d.entry[size_t(e)]); s != e; s = spb::edge_link(d.entry[size_t(s)])) {
+        const int other = d.edge_row[size_t(s)];
+        for (int x = d.row_first_edge[size_t(other)]; x < d.row_first_edge[size_t(other)] + d.row_degree[size_t(other)]; ++x)
+          cols.push_back(spb::edge_col(d.entry[size_t(x)]));
+      }
+    }
+  }
+  std::sort(cols.begin(), cols.end());
+  cols.erase(std::unique(cols.begin(), cols.end()), cols.end());
+  auto score = [&](const std::vector<int8_t>& x) {
+    const PastResult r = decode_past(c.prof, c.der, x);
+    return r.status != spb::ST_CONVERGED || r.layer != kLongLayer || r.iters < 2 ? 1000 : r.margin;
+  };
+
+  const size_t m = size_t(c.prof.m);
+  std::mt19937 pick(seed);
+  int best = score(llr);
+  for (int step = 0; step < steps && best >= 0; ++step) {
+    std::vector<int8_t> trial = llr;
+    const int changes = 1 + int(pick() % 4);
+    for (int i = 0; i < changes; ++i) {
+      const int col = cols[pick() % cols.size()];
+      const size_t at = size_t(col) * m + pick() % m;
+      const int value = trial[at] + int(pick() % 17) - 8;
+      trial[at] = int8_t(std::max(-127, std::min(127, value)));
+    }
+    const int s = score(trial);
+    if (s <= best) {
+      best = s;
+      llr = trial;
+    }
+  }
+  return best < 0;
+}
+
+// -----------------------------------------------------------------------------
+// Case state between setup and check
+// -----------------------------------------------------------------------------
+struct Directed {
+  std::vector<std::string> codes;   // per job
+  PastResult past;                  // squashed-layer case
+  bool flip_case = false;
+  int candidate = -1;
+};
+
+Directed g_directed;
+
+uint64_t idle_between(uint64_t from, uint64_t to) {
+  uint64_t idle = 0;
+  for (uint64_t c = from + 1; c < to; ++c) idle += c >= g_probe.busy.size() || !g_probe.busy[size_t(c)];
+  return idle;
+}
+
+std::string cycle_text(uint64_t c) { return c == kNever ? std::string("never") : std::to_string(c); }
+
+// -----------------------------------------------------------------------------
+// Setup
+// -----------------------------------------------------------------------------
+bool directed_setup(const std::string& test, Bench& b, uint32_t seed) {
+  Directed& d = g_directed;
+
+  if (test == "core_squash") {
+    // A frame that converges at layer 9 (weight-12 rows) of iteration 2 or
+    // later, chosen so that layer 10 (weight 3, no column shared with layer 9)
+    // would flip a decision had it not been squashed
+    auto c = code("squash_l9");
+    // The search is slow, so the test list names the candidate it found
+    const int from = std::stoi(plusarg("candidate", "0"));
+    const int tries = std::stoi(plusarg("tries", "1"));
+    const double sigma = std::stod(plusarg("sigma", "0.69"));
+    const double scale = std::stod(plusarg("scale", "4"));
+    std::vector<int8_t> fallback;
+    PastResult fallback_past;
+    int fallback_at = -1;
+    std::vector<int8_t> chosen;
+    const std::string file = plusarg("llr_file", "");
+    for (int t = from; t < from + tries && d.candidate < 0; ++t) {
+      std::mt19937 rng(seed * 7919u + uint32_t(t));
+      std::vector<int8_t> llr = file.empty() ? zero_word_llr(*c, sigma, rng, scale) : read_llr(file, *c);
+      PastResult r = decode_past(c->prof, c->der, llr);
+      if (r.status != spb::ST_CONVERGED || r.layer != kLongLayer || r.iters < 2) continue;
+      bool flips = false;
+      for (const auto& e : r.next) flips = flips || e.second != r.decision[size_t(e.first)];
+      if (flips) {
+        d.candidate = t;
+        d.past = r;
+        d.flip_case = true;
+        chosen = llr;
+      } else if (fallback_at < 0) {
+        fallback_at = t;
+        fallback_past = r;
+        fallback = llr;
+      }
+    }
+    if (!file.empty() && !d.flip_case)
+      throw std::runtime_error(file + ": layer 10 no longer flips a decision after convergence at layer 9");
+    if (d.candidate < 0) {
+      if (fallback_at < 0) throw std::runtime_error("no candidate frame converges at layer 9");
+      d.candidate = fallback_at;
+      d.past = fallback_past;
+      chosen = fallback;
+      std::printf("%s: no candidate from %d to %d has layer 10 flip a decision after convergence; candidate %d "
+                  "converges at layer 9 and is used for the timing\n", test.c_str(), from, from + tries - 1, fallback_at);
+    } else {
+      std::printf("%s: %s converges at layer 9 of iteration %d and layer 10 would flip a decision\n", test.c_str(),
+                  file.empty() ? ("candidate " + std::to_string(d.candidate)).c_str() : file.c_str(), d.past.iters);
+    }
+    const spb::DecodeResult check = spb::decode(c->prof, c->der, chosen);
+    if (check.status != d.past.status || check.iters != d.past.iters || check.decision != d.past.decision)
+      throw std::runtime_error("the past-convergence decoder disagrees with the model");
+    g_probe.keep_edges = true;
+    b.add(given("squash_l9", 2, chosen));
+    d.codes = {"squash_l9"};
+    return true;
+  }
+
+  if (test == "core_squash_search") {
+    // Writes the LLR file of the squashed-layer case; runs no frame
+    auto c = code("squash_l9");
+    std::mt19937 rng(seed * 7919u + uint32_t(std::stoi(plusarg("candidate", "125"))));
+    std::vector<int8_t> llr = zero_word_llr(*c, std::stod(plusarg("sigma", "0.69")), rng);
+    if (!climb_to_flip(*c, llr, std::stoi(plusarg("steps", "20000")), uint32_t(std::stoul(plusarg("climb", "2")))))
+      throw std::runtime_error("no flip found");
+    const std::string out = plusarg("out", "squash_l9.llr");
+    FILE* f = std::fopen(out.c_str(), "w");
+    if (!f) throw std::runtime_error(out + ": cannot write");
+    std::fprintf(f, "# LLRs of the squashed-layer case on squash_l9, one symbol per line\n");
+    std::fprintf(f, "# dec_core testbench +test=core_squash_search +verilator+seed+%u\n", seed);
+    for (int v = 0; v < c->prof.n; ++v)
+      for (int i = 0; i < c->prof.m; ++i)
+        std::fprintf(f, "%d%c", llr[size_t(v) * size_t(c->prof.m) + size_t(i)], i + 1 == c->prof.m ? '\n' : ' ');
+    std::fclose(f);
+    std::printf("%s: wrote %s\n", test.c_str(), out.c_str());
+    return true;
+  }
+
+  if (test == "core_code_switch") {
+    // Random LLRs never converge, so every frame runs its full ten iterations
+    // and the array is the bottleneck, as in the throughput case
+    const std::string order = plusarg("order", "TTGTGGTT");
+    const std::string llr = plusarg("llr", "random");
+    const LlrKind kind = llr == "clean" ? LLR_CLEAN : llr == "noisy" ? LLR_NOISY : LLR_RANDOM;
+    for (char x : order) {
+      const std::string name = x == 'G' ? "gf256_n512" : "testcode";
+      b.add({name, x == 'G' ? 4 : 2, kind});
+      d.codes.push_back(name);
+    }
+    return true;
+  }
+
+  if (test == "core_largest") {
+    const double sigma = std::stod(plusarg("sigma", "0.55"));
+    std::mt19937 rng(seed);
+    b.add({"small64", 2, LLR_CLEAN});
+    b.add(given("gf64_n682_w4full", 6, zero_word_llr(*code("gf64_n682_w4full"), sigma, rng)));
+    b.add({"small64", 2, LLR_NOISY});
+    d.codes = {"small64", "gf64_n682_w4full", "small64"};
+    return true;
+  }
+
+  if (test == "core_large_pair") {
+    // 27 + 16 pages cannot share the 32 pages, 16 + 1 can. Low noise keeps
+    // the largest frame to one or two iterations.
+    const double sigma = std::stod(plusarg("sigma", "0.3"));
+    std::mt19937 rng(seed);
+    d.codes = {"gf64_n682_w4full", "gf64_n682_nm32", "small64"};
+    const int copies[] = {6, 4, 2};
+    for (size_t i = 0; i < d.codes.size(); ++i)
+      b.add(given(d.codes[i], copies[i], zero_word_llr(*code(d.codes[i]), sigma, rng)));
+    return true;
+  }
+
+  return false;
+}
+
+// -----------------------------------------------------------------------------
+// Checks after the run
+// -----------------------------------------------------------------------------
+bool check_squash(const std::string& test) {
+  const Directed& d = g_directed;
+  const Code& c = *code("squash_l9");
+  const int layers = c.der.layers;
+  const int conv_iter = d.past.iters - 1;
+  const int conv_seq = conv_iter * layers + kLongLayer;
+  bool ok = true;
+  auto fail_line = [&](const std::string& why) {
+    std::printf("FAIL %s: %s\n", test.c_str(), why.c_str());
+    ok = false;
+  };
+
+  // Retirement: the stop follows the retirement of layer 9
+  uint64_t retire9 = kNever;
+  uint64_t stop_at = kNever;
+  int stop_seq = -1;
+  int retired_after = 0;
+  for (const RetireEvent& r : g_probe.retire) {
+    if (r.kind == 1 && r.seq == conv_seq) retire9 = r.cycle;
+    if (r.kind == 1 && r.seq > conv_seq) retired_after++;
+    if (r.kind == 2 && stop_at == kNever) {
+      stop_at = r.cycle;
+      stop_seq = r.seq;
+    }
+  }
+  if (retire9 == kNever) fail_line("layer 9 of iteration " + std::to_string(d.past.iters) + " never retired");
+  if (stop_seq != conv_seq + 1)
+    fail_line("the frame stopped after layer sequence " + std::to_string(stop_seq - 1) + ", the model converges at " +
+              std::to_string(conv_seq));
+
+  // The squashed layer: its C2V writes and decisions against retirement of layer 9
+  uint64_t c2v_first = kNever, c2v_last = 0, dec_first = kNever, dec_last = 0;
+  int c2v_count = 0;
+  std::map<int, int> squashed;
+  for (const EdgeEvent& e : g_probe.c2v)
+    if (e.job == 0 && e.iter == conv_iter && e.layer == kShortLayer) {
+      c2v_first = std::min(c2v_first, e.cycle);
+      c2v_last = std::max(c2v_last, e.cycle);
+      c2v_count++;
+    }
+  for (const EdgeEvent& e : g_probe.dec)
+    if (e.job == 0 && e.iter == conv_iter && e.layer == kShortLayer) {
+      dec_first = std::min(dec_first, e.cycle);
+      dec_last = std::max(dec_last, e.cycle);
+      squashed[e.col] = e.sym;
+    }
+  const int short_edges = 2 * 3;
+  std::printf("%s: layer 9 of iteration %d retired at cycle %s and stopped the frame at %s; layer 10 of that "
+              "iteration issued %d C2V writes (cycles %s to %s) and %zu decisions (cycles %s to %s); %d later layers "
+              "retired\n",
+              test.c_str(), d.past.iters, cycle_text(retire9).c_str(), cycle_text(stop_at).c_str(), c2v_count,
+              cycle_text(c2v_first).c_str(), cycle_text(c2v_count ? c2v_last : kNever).c_str(), squashed.size(),
+              cycle_text(dec_first).c_str(), cycle_text(squashed.empty() ? kNever : dec_last).c_str(), retired_after);
+  if (c2v_count == short_edges && retire9 != kNever)
+    std::printf("%s: layer 10 %s its C2V writes before layer 9 retired (%lld cycles)\n", test.c_str(),
+                c2v_last < retire9 ? "finished" : "did not finish", (long long)retire9 - (long long)c2v_last);
+
+  // Squashed decisions as the model computes them, and the flip they carry
+  int flips = 0;
+  for (const auto& e : d.past.next) {
+    auto it = squashed.find(e.first);
+    if (it == squashed.end()) continue;
+    if (it->second != e.second)
+      fail_line("squashed layer 10, column " + std::to_string(e.first) + ": decision " + std::to_string(it->second) +
+                ", model past convergence " + std::to_string(e.second));
+    if (it->second != d.past.decision[size_t(e.first)]) {
+      flips++;
+      std::printf("%s: squashed layer 10 decides column %d (%s) as %d, the converged decision is %d\n", test.c_str(),
+                  e.first, e.first < c.der.k ? "info" : "parity", it->second, d.past.decision[size_t(e.first)]);
+    }
+  }
+  if (d.flip_case && squashed.size() == size_t(short_edges) && flips == 0)
+    fail_line("the model flips a decision in squashed layer 10 but the design's layer 10 does not");
+
+  // Decisions of the retired layers form the model's codeword
+  std::vector<int> best_seq(size_t(c.prof.n), -1);
+  std::vector<uint8_t> decision(size_t(c.prof.n), 0);
+  for (const EdgeEvent& e : g_probe.dec) {
+    const int seq = e.iter * layers + e.layer;
+    if (e.job != 0 || seq > conv_seq || seq < best_seq[size_t(e.col)]) continue;
+    best_seq[size_t(e.col)] = seq;
+    decision[size_t(e.col)] = uint8_t(e.sym);
+  }
+  int differ = 0;
+  for (int v = 0; v < c.prof.n; ++v) differ += decision[size_t(v)] != d.past.decision[size_t(v)];
+  const bool codeword = spb::codeword_ok(c.prof, c.der, symbol_bits(decision, c.prof.m));
+  std::printf("%s: decisions of the retired layers differ from the model in %d of %d columns; %s a codeword\n",
+              test.c_str(), differ, c.prof.n, codeword ? "they form" : "they do not form");
+  if (differ) fail_line(std::to_string(differ) + " decisions of retired layers differ from the model");
+  if (!codeword) fail_line("the decisions of the retired layers are not a codeword");
+  return ok;
+}
+
+bool check_code_switch(const std::string& test) {
+  const Directed& d = g_directed;
+  const auto& p = g_probe;
+  bool ok = true;
+  uint64_t worst = 0;
+  for (size_t i = 1; i < d.codes.size(); ++i) {
+    const uint64_t last = probe_get(p.last_edge, int(i) - 1);
+    const uint64_t first = probe_get(p.first_edge, int(i));
+    if (last == kNever || first == kNever) {
+      std::printf("FAIL %s: job %zu or %zu never reached the check node array\n", test.c_str(), i - 1, i);
+      return false;
+    }
+    // Idle cycles between consecutive jobs, and between the job whose slot
+    // the new job takes and the new job
+    const uint64_t gap = first > last ? idle_between(last, first) : 0;
+    uint64_t freed = 0;
+    for (size_t j = 0; j < i; ++j) {
+      const uint64_t l = probe_get(p.last_edge, int(j));
+      if (l < first) freed = std::max(freed, l);
+    }
+    const uint64_t slot_gap = freed ? idle_between(freed, first) : 0;
+    const bool change = d.codes[i] != d.codes[i - 1];
+    std::printf("%s: %s -> %s: first edge %llu, previous job's last edge %llu, idle %llu cycles; "
+                "idle since the last frame ended %llu cycles\n",
+                test.c_str(), d.codes[i - 1].c_str(), d.codes[i].c_str(), (unsigned long long)first,
+                (unsigned long long)last, (unsigned long long)gap, (unsigned long long)slot_gap);
+    if (change) worst = std::max(worst, std::max(gap, slot_gap));
+  }
+  std::printf("%s: at most %llu idle cycles at the check node array input at a code change (limit %d)\n",
+              test.c_str(), (unsigned long long)worst, kSwitchIdleLimit);
+  if (worst > uint64_t(kSwitchIdleLimit)) {
+    std::printf("FAIL %s: a code change idles the check node array for %llu cycles, limit %d\n", test.c_str(),
+                (unsigned long long)worst, kSwitchIdleLimit);
+    ok = false;
+  }
+  return ok;
+}
+
+void report_frames(const std::string& test, Bench& b) {
+  const Directed& d = g_directed;
+  const auto& p = g_probe;
+  const std::vector<uint64_t>& results = b.result_cycles();
+  for (size_t i = 0; i < d.codes.size(); ++i) {
+    const uint64_t first = probe_get(p.first_edge, int(i));
+    const uint64_t last = probe_get(p.last_edge, int(i));
+    std::printf("%s: job %zu (%s) accepted %s, staged %s to %s, edges %s to %s, result %s\n", test.c_str(), i,
+                d.codes[i].c_str(), cycle_text(i < p.accept.size() ? p.accept[i] : kNever).c_str(),
+                cycle_text(probe_get(p.stage_start, int(i))).c_str(), cycle_text(probe_get(p.stage_done, int(i))).c_str(),
+                cycle_text(first).c_str(), cycle_text(last).c_str(),
+                cycle_text(i < results.size() ? results[i] : kNever).c_str());
+  }
+}
+
+void report_pair_wait(const std::string& test, Bench& b) {
+  const Directed& d = g_directed;
+  const auto& p = g_probe;
+  const std::vector<uint64_t>& results = b.result_cycles();
+  for (size_t i = 1; i < d.codes.size(); ++i) {
+    // The former is free once the previous frame is staged and the job is in
+    const uint64_t ready = std::max(i < p.accept.size() ? p.accept[i] : 0, probe_get(p.stage_done, int(i) - 1));
+    const uint64_t start = probe_get(p.stage_start, int(i));
+    const uint64_t first = probe_get(p.first_edge, int(i));
+    const uint64_t prev_last = probe_get(p.last_edge, int(i) - 1);
+    if (start == kNever || first == kNever || prev_last == kNever) continue;
+    std::printf("%s: %s after %s waits %llu cycles to stage (the previous result left at %s); the array idles "
+                "%llu cycles between the two frames\n",
+                test.c_str(), d.codes[i].c_str(), d.codes[i - 1].c_str(),
+                (unsigned long long)(start > ready ? start - ready : 0),
+                cycle_text(i - 1 < results.size() ? results[i - 1] : kNever).c_str(),
+                (unsigned long long)(first > prev_last ? idle_between(prev_last, first) : 0));
+  }
+}
+
+// False when a check fails; prints its own FAIL lines
+bool directed_check(const std::string& test, Bench& b) {
+  if (test.rfind("core_", 0) != 0) return true;
+  report_frames(test, b);
+  if (test == "core_squash") return check_squash(test);
+  if (test == "core_code_switch") return check_code_switch(test);
+  if (test == "core_large_pair") report_pair_wait(test, b);
+  return true;
+}
