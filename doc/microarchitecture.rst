@@ -88,13 +88,17 @@ decision. A staged frame enters a decoding slot as soon as one is free.
 ------------------
 
 For every layer the scheduler fetches the layer's edge words, assigns row i of the layer
-to lane i, and issues each edge of a row with an ``spb_edge_tag_t`` that carries the
-frame, layer, iteration, lane, position in the row, edge index, column, coefficient and
-coefficient inverse. Per edge it reads the channel message of the column and the C2V
-messages of the siblings that exist (Decoding Algorithm, Section 4.1), walking the links
-in the edge table.
+to lane i, and stages each edge of a row in the lane's queue with an ``spb_edge_tag_t``
+that carries the frame, layer, iteration, lane, position in the row, edge index, column,
+coefficient and coefficient inverse, together with the message addresses. Per edge a
+lane reads the channel message of the column and the C2V messages of the siblings that
+exist (Decoding Algorithm, Section 4.1), which the fetch finds by walking the links in
+the edge table.
 
-Each lane has the following stages:
+A staged layer waits at the queue heads until it is issued (Section 2.4). Staging runs
+at one edge per cycle while earlier layers are in the lanes, so an issued layer reaches
+all eight lanes at once and its rows are read in parallel. Each lane then has the
+following stages:
 
 1. VN unit: U(c, v) from the channel message and up to three sibling messages.
 2. GF permutation: symbols of U multiplied by h(c, v). U itself waits in the lane's
@@ -107,13 +111,44 @@ Each lane has the following stages:
 Row results and decisions are held per layer and applied in layer order when the layer
 retires (Section 2.4).
 
+The lanes take one layer at a time. A layer of either slot is issued only when every
+edge issued before it has been taken from its lane queue, and no sooner than
+n_m + n_m/4 cycles (rounded down) after the previous issue. A row of up to four edges
+holds the four VN engines of its lane for n_m cycles, and the FB unit takes a row of
+degree 4 every n_m cycles, so the gap keeps both below full load and an issued layer
+does not wait behind the one before it. The slots take turns when both have a layer
+ready. A layer is issued whole, unless a row longer than the free space of its lane
+queue stops the staging.
+
+The latency of a layer runs from its issue to the last of its results (C2V writes,
+decisions and row results). The statement of work requires less than 128 cycles for
+the test code. The figures below were measured with two test-code frames decoding at
+once, every frame running all ten iterations, and the maximum misses the requirement.
+
+=====================================  ==========
+Measure                                Cycles
+=====================================  ==========
+Layer latency, average                 128.8
+Layer latency, maximum                 149
+Codeword interval, average             3,060
+=====================================  ==========
+
+For lanes 0 and 7 the average time from issue to the last C2V message is about 108
+cycles. Of these, the reads take about 20 cycles up to the last VN input of a row,
+because the eight lanes contend for the banks of the message memory. The VN step and
+the multiply take 25 cycles, the FB unit 58 to 82 cycles from the last input of a row
+to its last output, and the divide and the C2V write 3 cycles. The decision and the
+row check add about 20 cycles after the last C2V message.
+
 2.4 Hazards and retirement
 --------------------------
 
 Layers of one frame are numbered by a global sequence g = iteration.L + layer. Layer g
-issues only when every layer up to g - 4 has all its results in (C2V writes, decisions
-and row results), layer g - 8 has retired, and every layer g - d (d = 1 to 4) named in
-its hazard mask has finished its C2V writes. At most four layers of a frame therefore
+is staged only when layer g - 8 has retired and layer g - 1 has been issued, so each
+slot holds at most one staged layer. Layer g issues only when every layer up to g - 4
+has all its results in (C2V writes, decisions and row results) and every layer g - d
+(d = 1 to 4) named in its hazard mask has finished its C2V writes. No lane reads a
+message for a layer before it issues. At most four layers of a frame therefore
 wait for results, and eight hold slots keep decisions until retirement. A layer
 retires in order once all its rows are done. At retirement its decisions are compared
 with the frame's decision buffer and written into it, and its row results update the
@@ -124,7 +159,8 @@ A layer issued after the converging layer, or a layer of an aborted frame, is sq
 Its decisions and row results are dropped at retirement. Its C2V writes still land, but
 only in the frame's own pages, which are never read again, and the frame leaves its
 decoding slot only when none of its writes is pending. Holding the writes instead would
-need a buffer of up to 96 messages per layer.
+need a buffer of up to 96 messages per layer. A layer already staged when the frame
+stops is still issued and squashed, because its edges are in the lane queues.
 
 On the LLR stream, llr_abort and llr_cause are valid only on the last beat.
 

@@ -13,15 +13,22 @@ module spb_layer_issue
 
   // Frame control
   input  logic                            start,
+  input  logic                            renew,
   input  logic [FRAME_W-1:0]              start_frame,
   input  spb_frame_info_t                 start_info,
   input  logic                            stop,
   output logic                            busy,
+  output logic [SEQ_G_W-1:0]              next_seq,
 
   // Hazard state from the retire side
   input  logic [SEQ_G_W-1:0]              completed,
   input  logic [SEQ_G_W-1:0]              retired,
   input  logic [HOLD_SLOTS-1:0]           hold_written,
+
+  // Release of a staged layer to the lanes
+  output logic                            release_want,
+  input  logic                            release_grant,
+  output logic                            flowing,
 
   // Edges from the fetch
   input  logic                            edge_valid,
@@ -41,60 +48,57 @@ module spb_layer_issue
   output logic                            disp_first,
   output logic                            disp_row_last,
   output logic                            disp_layer_last,
-  output logic [EDGE_W-1:0]               disp_edge,
 
   // Lane queues
   output logic           [NUM_LANES-1:0]  lane_valid,
   input  logic           [NUM_LANES-1:0]  lane_ready,
   output spb_lane_edge_t [NUM_LANES-1:0]  lane_edge,
 
-  // Layer start, for measurements and checks
+  // Layer release, for measurements and checks
   output logic                            layer_start,
   output logic [SEQ_G_W-1:0]              layer_seq
 );
 
   localparam logic [SEQ_G_W-1:0] DEPTH_G = SEQ_G_W'(DEP_DEPTH);
   localparam logic [SEQ_G_W-1:0] HOLD_G  = SEQ_G_W'(HOLD_SLOTS);
+  localparam int                 DEP_W   = $clog2(DEP_DEPTH + 1);
+  localparam logic [DEP_W-1:0]   DEP_ALL = DEP_W'(DEP_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Frame state
   // ---------------------------------------------------------------------------
-  logic [FRAME_W-1:0] frame_q;
-  spb_frame_info_t    info_q;
-  logic [SEQ_G_W-1:0] seq_q;        // next layer to start
-  logic               mid_q;        // a layer is being dispatched
-  logic [HOLD_W-1:0]  hold_q;       // hold slot of the layer in dispatch
+  logic [FRAME_W-1:0]   frame_q;
+  spb_frame_info_t      info_q;
+  logic [SEQ_G_W-1:0]   seq_q;
+  logic                 mid_q;
+  logic [HOLD_W-1:0]    hold_q;
+  logic [SEQ_G_W-1:0]   release_seq_q;
+  logic                 pend_q;
+  logic [DEP_DEPTH-1:0] pend_mask_q;
+  logic [DEP_W-1:0]     frame_issued_q;
+  logic                 want_q;
+  logic [HOLD_W-1:0]    pend_hold;
+
+  assign pend_hold = release_seq_q[HOLD_W-1:0];
 
   // ---------------------------------------------------------------------------
-  // Issue condition at the first edge of a layer
+  // Staging
   // ---------------------------------------------------------------------------
-  logic               first_edge;
-  logic               hazard_clear;
-  logic               may_start;
-  logic               p0_take;
-  logic               p1_valid_q;
-  logic               p1_advance;
+  // The edges of the next layer are staged into the lane queues while earlier
+  // layers run, and stay invisible to the lanes until the layer is released.
+  // One layer at most waits staged, and its hold slot must already be free.
+  logic first_edge;
+  logic hold_free;
+  logic may_stage;
+  logic p0_take;
+  logic p1_valid_q;
+  logic p1_advance;
 
   assign first_edge = (edge_in.lane == '0) && (edge_in.pos == '0);
-
-  // At most DEP_DEPTH layers wait for results, and a hold slot must be free.
-  // Every layer up to g - DEP_DEPTH has all its results in, so a dependence
-  // beyond the mask span is always met.
-  always_comb begin
-    hazard_clear = ((seq_q - completed) < DEPTH_G) && ((seq_q - retired) < HOLD_G);
-    for (int d = 1; d <= DEP_DEPTH; d++) begin
-      if (edge_in.mask[d-1] && !hold_written[HOLD_W'(seq_q - SEQ_G_W'(unsigned'(d)))]) begin
-        hazard_clear = 1'b0;
-      end
-    end
-  end
-
-  assign may_start  = !stop && hazard_clear;
-  assign edge_ready = (mid_q || (first_edge && may_start)) && (!p1_valid_q || p1_advance);
+  assign hold_free  = (seq_q - retired) < HOLD_G;
+  assign may_stage  = !stop && !pend_q && hold_free;
+  assign edge_ready = (mid_q || (first_edge && may_stage)) && (!p1_valid_q || p1_advance);
   assign p0_take    = edge_valid && edge_ready;
-
-  assign layer_start = p0_take && !mid_q;
-  assign layer_seq   = seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,12 +118,77 @@ module spb_layer_issue
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Release
+  // ---------------------------------------------------------------------------
+  // At most DEP_DEPTH layers wait for results. Every layer up to
+  // g - DEP_DEPTH has all its results in, so a dependence beyond the mask span
+  // is always met. The decision is registered, which is safe because the
+  // hazard state of older layers only moves forward while a layer waits.
+  // A layer is released whole, or early when a full lane queue stops its
+  // staging, so that a row longer than the queue cannot block it.
+  // The sequence runs on across the frames of the slot. Mask bits that reach
+  // back past the frame's first layer name another frame's layers and are
+  // ignored, because frames share no messages.
+  logic hazard_clear;
+  logic staged_whole;
+  logic staging_stuck;
+
+  always_comb begin
+    hazard_clear = (release_seq_q - completed) < DEPTH_G;
+    for (int d = 1; d <= DEP_DEPTH; d++) begin
+      if (pend_mask_q[d-1] && (DEP_W'(unsigned'(d)) <= frame_issued_q)
+          && !hold_written[HOLD_W'(release_seq_q - SEQ_G_W'(unsigned'(d)))]) begin
+        hazard_clear = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_seq_q  <= '0;
+      pend_q         <= 1'b0;
+      want_q         <= 1'b0;
+      frame_issued_q <= '0;
+    end else if (start) begin
+      release_seq_q  <= '0;
+      pend_q         <= 1'b0;
+      want_q         <= 1'b0;
+      frame_issued_q <= '0;
+    end else if (renew) begin
+      frame_issued_q <= '0;
+    end else begin
+      if (release_grant) begin
+        release_seq_q <= release_seq_q + 1'b1;
+        pend_q        <= 1'b0;
+        if (frame_issued_q != DEP_ALL) begin
+          frame_issued_q <= frame_issued_q + 1'b1;
+        end
+      end else if (p0_take && !mid_q) begin
+        pend_q <= 1'b1;
+      end
+      want_q <= pend_q && hazard_clear && (staged_whole || staging_stuck) && !release_grant;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (p0_take && !mid_q) begin
+      pend_mask_q <= edge_in.mask;
+    end
+  end
+
+  assign release_want = want_q;
+  assign layer_start  = release_grant;
+  assign layer_seq    = release_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (start || renew) begin
       frame_q <= start_frame;
       info_q  <= start_info;
     end
   end
+
+  assign next_seq = seq_q;
 
   // ---------------------------------------------------------------------------
   // Addresses and inverse look-up
@@ -211,11 +280,26 @@ module spb_layer_issue
 
   assign p1_advance = p1_valid_q && push_ready[p1_edge_q.lane];
 
+  // Queue entries carry their hold slot, so that the entries of the staged
+  // layer can be held back at the queue heads
+  typedef struct packed {
+    logic [HOLD_W-1:0] hold;
+    spb_lane_edge_t    edge_data;
+  } queue_entry_t;
+
+  queue_entry_t push_entry;
+
+  assign push_entry.hold      = p1_hold_q;
+  assign push_entry.edge_data = p1_out;
+
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     localparam logic [LANE_W-1:0] LANE = LANE_W'(l);
 
+    logic         head_valid;
+    queue_entry_t head;
+
     spb_core_fifo #(
-      .T     (spb_lane_edge_t),
+      .T     (queue_entry_t),
       .DEPTH (LANE_DEPTH)
     ) u_queue (
       .clk        (clk),
@@ -223,11 +307,14 @@ module spb_layer_issue
       .clear      (1'b0),
       .push_valid (p1_valid_q && p1_edge_q.lane == LANE),
       .push_ready (push_ready[l]),
-      .push_data  (p1_out),
-      .pop_valid  (lane_valid[l]),
+      .push_data  (push_entry),
+      .pop_valid  (head_valid),
       .pop_ready  (lane_ready[l]),
-      .pop_data   (lane_edge[l])
+      .pop_data   (head)
     );
+
+    assign lane_valid[l] = head_valid && !(pend_q && head.hold == pend_hold);
+    assign lane_edge[l]  = head.edge_data;
   end
 
   assign disp_valid      = p1_advance;
@@ -237,8 +324,12 @@ module spb_layer_issue
   assign disp_first      = p1_first_q;
   assign disp_row_last   = p1_edge_q.row_last;
   assign disp_layer_last = p1_edge_q.layer_last;
-  assign disp_edge       = p1_edge_q.edge_id;
 
-  assign busy = mid_q || p1_valid_q;
+  assign staged_whole  = !mid_q && !(p1_valid_q && p1_hold_q == pend_hold);
+  assign staging_stuck = p1_valid_q && !push_ready[p1_edge_q.lane];
+
+  // A released layer still has edges on their way to the lane queues
+  assign flowing = (mid_q && !pend_q) || (p1_valid_q && !(pend_q && p1_hold_q == pend_hold));
+  assign busy    = mid_q || p1_valid_q || pend_q;
 
 endmodule

@@ -143,7 +143,11 @@ module spb_layer_sched
   logic              [NUM_DEC_SLOTS-1:0]             slot_busy;
   logic              [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame;
   logic              [NUM_DEC_SLOTS-1:0]             slot_abort;
+  logic              [NUM_DEC_SLOTS-1:0]             slot_open;
+  logic              [NUM_DEC_SLOTS-1:0]             slot_old_busy;
+  logic              [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame;
   logic              [NUM_DEC_SLOTS-1:0]             slot_done;
+  logic              [NUM_DEC_SLOTS-1:0]             slot_done_old;
   spb_status_e       [NUM_DEC_SLOTS-1:0]             slot_status;
   logic              [NUM_DEC_SLOTS-1:0][ITER_W-1:0] slot_iters;
   logic              [NUM_FRAMES-1:0]                former_idle;
@@ -186,7 +190,11 @@ module spb_layer_sched
     .slot_busy         (slot_busy),
     .slot_frame        (slot_frame),
     .slot_abort        (slot_abort),
+    .slot_open         (slot_open),
+    .slot_old_busy     (slot_old_busy),
+    .slot_old_frame    (slot_old_frame),
     .slot_done         (slot_done),
+    .slot_done_old     (slot_done_old),
     .slot_status       (slot_status),
     .slot_iters        (slot_iters),
     .frame_info        (stage_info_all),
@@ -301,18 +309,24 @@ module spb_layer_sched
   // ---------------------------------------------------------------------------
   // Result routing: frame to slot, layer to hold slot
   // ---------------------------------------------------------------------------
+  // A sealed frame still retiring keeps its slot
   function automatic logic [SLOT_IDX_W-1:0] slot_of(input logic [FRAME_W-1:0] frame,
                                                    input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] frames,
-                                                   input logic [NUM_DEC_SLOTS-1:0] busy);
+                                                   input logic [NUM_DEC_SLOTS-1:0] busy,
+                                                   input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] old_frames,
+                                                   input logic [NUM_DEC_SLOTS-1:0] old_busy);
     logic [SLOT_IDX_W-1:0] slot;
     slot = '0;
     for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-      if (busy[s] && frames[s] == frame) begin
+      if ((busy[s] && frames[s] == frame) || (old_busy[s] && old_frames[s] == frame)) begin
         slot = SLOT_IDX_W'(unsigned'(s));
       end
     end
     return slot;
   endfunction
+
+  // Hold slot of a frame's first layer, since the sequence runs on in a slot
+  logic [NUM_FRAMES-1:0][HOLD_W-1:0] frame_base_q;
 
   logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0] dec_slot;
   logic      [NUM_LANES-1:0][HOLD_W-1:0]     dec_hold;
@@ -333,15 +347,15 @@ module spb_layer_sched
       spb_frame_info_t row_info;
       dec_info    = stage_info_all[dec_tag[l].frame];
       row_info    = stage_info_all[row_frame[l]];
-      dec_slot[l] = slot_of(dec_tag[l].frame, slot_frame, slot_busy);
+      dec_slot[l] = slot_of(dec_tag[l].frame, slot_frame, slot_busy, slot_old_frame, slot_old_busy);
       dec_hold[l] = hold_index(dec_tag[l].iter[HOLD_W-1:0], dec_tag[l].layer[HOLD_W-1:0],
-                               dec_info.layers[HOLD_W-1:0]);
+                               dec_info.layers[HOLD_W-1:0]) + frame_base_q[dec_tag[l].frame];
       dec_pos[l]      = dec_tag[l].pos;
       dec_data[l].col = dec_tag[l].col;
       dec_data[l].sym = dec_sym[l];
-      row_slot[l] = slot_of(row_frame[l], slot_frame, slot_busy);
+      row_slot[l] = slot_of(row_frame[l], slot_frame, slot_busy, slot_old_frame, slot_old_busy);
       row_hold[l] = hold_index(row_iter[l][HOLD_W-1:0], row_layer[l][HOLD_W-1:0],
-                               row_info.layers[HOLD_W-1:0]);
+                               row_info.layers[HOLD_W-1:0]) + frame_base_q[row_frame[l]];
       {wr_slot[l], wr_hold[l], wr_last[l]} = mem_wr_done_user[l];
     end
   end
@@ -360,9 +374,9 @@ module spb_layer_sched
     assign mem_wr_valid[l] = c2v_valid[l];
     assign mem_wr_addr[l]  = msg_addr(info.c2v_base, c2v_tag[l].edge_id, info.cfg.wide) + MSG_AW'(word_q);
     assign mem_wr_data[l]  = msg_to_word(c2v_msg[l], word_q);
-    assign mem_wr_user[l]  = {slot_of(c2v_tag[l].frame, slot_frame, slot_busy),
+    assign mem_wr_user[l]  = {slot_of(c2v_tag[l].frame, slot_frame, slot_busy, slot_old_frame, slot_old_busy),
                               hold_index(c2v_tag[l].iter[HOLD_W-1:0], c2v_tag[l].layer[HOLD_W-1:0],
-                                         info.layers[HOLD_W-1:0]),
+                                         info.layers[HOLD_W-1:0]) + frame_base_q[c2v_tag[l].frame],
                               last_word};
     assign c2v_ready[l]    = mem_wr_ready[l] && last_word;
 
@@ -388,6 +402,10 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][SYM_W-1:0]   db_wdata;
   logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][SYM_W-1:0]   db_rdata;
 
+  logic [NUM_DEC_SLOTS-1:0] release_want;
+  logic [NUM_DEC_SLOTS-1:0] release_grant;
+  logic [NUM_DEC_SLOTS-1:0] slot_flowing;
+
   // Observation points for the bound checker and the testbench
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-but-set-variable"
@@ -395,11 +413,16 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] obs_layer_seq;
   logic [NUM_DEC_SLOTS-1:0]              obs_retire_valid;
   logic [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] obs_retire_seq;
-  logic [NUM_DEC_SLOTS-1:0]              obs_disp_valid;
-  logic [NUM_DEC_SLOTS-1:0][EDGE_W-1:0]  obs_disp_edge;
+  logic [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0]             obs_take_valid;
+  logic [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0][EDGE_W-1:0] obs_take_edge;
+  logic [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0][FRAME_W-1:0] obs_take_frame;
   logic [NUM_DEC_SLOTS-1:0]              obs_edge_wait;
   logic [NUM_DEC_SLOTS-1:0][HOLD_SLOTS-1:0] obs_hold_written;
+  logic [NUM_DEC_SLOTS-1:0]              obs_renew;
 `pragma diagnostic pop
+
+  logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] retire_frame;
+  logic [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] slot_next_seq;
 
   for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_slot
     localparam logic [SLOT_IDX_W-1:0] SLOT = SLOT_IDX_W'(s);
@@ -407,13 +430,19 @@ module spb_layer_sched
     typedef enum logic [1:0] {
       SL_IDLE  = 2'd0,
       SL_RUN   = 2'd1,
-      SL_DRAIN = 2'd2
+      SL_DRAIN = 2'd2,
+      SL_OPEN  = 2'd3
     } slot_state_e;
 
     slot_state_e      state_q;
     spb_frame_info_t  info;
     logic             fetch_flush;
     logic             fetch_idle;
+    logic             fetch_drained;
+    logic             seal;
+    logic             renew;
+    logic             old_done;
+    logic             draining;
     logic             edge_valid;
     logic             edge_ready;
     spb_fetch_edge_t  edge_data;
@@ -430,13 +459,16 @@ module spb_layer_sched
     logic             disp_first;
     logic             disp_row_last;
     logic             disp_layer_last;
-    logic [EDGE_W-1:0] disp_edge;
     logic [NUM_LANES-1:0] dec_mine;
     logic [NUM_LANES-1:0] row_mine;
     logic [NUM_LANES-1:0] wr_mine;
 
+    // Once every layer of the frame has been issued, the slot is sealed and
+    // opened to the next frame, which is issued while the sealed frame drains.
     assign info        = stage_info_all[slot_frame[s]];
-    assign fetch_flush = (state_q == SL_RUN) && stop && !issue_busy;
+    assign seal        = (state_q == SL_RUN) && !stop && !issue_busy && fetch_drained && !draining;
+    assign renew       = (state_q == SL_OPEN) && slot_start[s];
+    assign fetch_flush = ((state_q == SL_RUN) && stop && !issue_busy) || seal;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -449,12 +481,21 @@ module spb_layer_sched
             end
           end
           SL_RUN: begin
-            if (fetch_flush) begin
+            if (seal) begin
+              state_q <= SL_OPEN;
+            end else if (fetch_flush) begin
               state_q <= SL_DRAIN;
             end
           end
           SL_DRAIN: begin
             if (retire_done && fetch_idle) begin
+              state_q <= SL_IDLE;
+            end
+          end
+          SL_OPEN: begin
+            if (slot_start[s]) begin
+              state_q <= SL_RUN;
+            end else if (old_done) begin
               state_q <= SL_IDLE;
             end
           end
@@ -465,7 +506,11 @@ module spb_layer_sched
       end
     end
 
-    assign slot_done[s] = (state_q == SL_DRAIN) && retire_done && fetch_idle;
+    assign slot_open[s]     = (state_q == SL_OPEN);
+    assign slot_done[s]     = ((state_q == SL_DRAIN) && retire_done && fetch_idle)
+                           || ((state_q == SL_OPEN) && old_done && !slot_start[s]);
+    assign slot_done_old[s] = old_done && ((state_q != SL_OPEN) || slot_start[s]);
+    assign obs_renew[s]     = renew;
 
     spb_edge_fetch u_fetch (
       .clk          (clk),
@@ -474,6 +519,7 @@ module spb_layer_sched
       .start_info   (info),
       .flush        (fetch_flush),
       .idle         (fetch_idle),
+      .drained      (fetch_drained),
       .et_req_valid (et_req_valid[s]),
       .et_req_ready (et_req_ready[s]),
       .et_req_copy  (et_req_copy[s]),
@@ -488,14 +534,19 @@ module spb_layer_sched
     spb_layer_issue u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
-      .start           (slot_start[s]),
+      .start           (slot_start[s] && !renew),
+      .renew           (renew),
       .start_frame     (slot_frame[s]),
       .start_info      (info),
       .stop            (stop),
       .busy            (issue_busy),
+      .next_seq        (slot_next_seq[s]),
       .completed       (completed),
       .retired         (retired),
       .hold_written    (hold_written),
+      .release_want    (release_want[s]),
+      .release_grant   (release_grant[s]),
+      .flowing         (slot_flowing[s]),
       .edge_valid      (edge_valid),
       .edge_ready      (edge_ready),
       .edge_in         (edge_data),
@@ -509,7 +560,6 @@ module spb_layer_sched
       .disp_first      (disp_first),
       .disp_row_last   (disp_row_last),
       .disp_layer_last (disp_layer_last),
-      .disp_edge       (disp_edge),
       .lane_valid      (lane_valid[s]),
       .lane_ready      (lane_ready[s]),
       .lane_edge       (lane_edge[s]),
@@ -517,15 +567,13 @@ module spb_layer_sched
       .layer_seq       (obs_layer_seq[s])
     );
 
-    assign obs_disp_valid[s]   = disp_valid;
-    assign obs_disp_edge[s]    = disp_edge;
     assign obs_edge_wait[s]    = (state_q == SL_RUN) && !stop && !issue_busy && !edge_valid;
     assign obs_hold_written[s] = hold_written;
 
     always_comb begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        dec_mine[l] = dec_valid[l] && slot_busy[s] && dec_slot[l] == SLOT;
-        row_mine[l] = row_valid[l] && slot_busy[s] && row_slot[l] == SLOT;
+        dec_mine[l] = dec_valid[l] && (slot_busy[s] || slot_old_busy[s]) && dec_slot[l] == SLOT;
+        row_mine[l] = row_valid[l] && (slot_busy[s] || slot_old_busy[s]) && row_slot[l] == SLOT;
         wr_mine[l]  = mem_wr_done[l] && wr_last[l] && wr_slot[l] == SLOT;
       end
     end
@@ -533,7 +581,10 @@ module spb_layer_sched
     spb_layer_retire u_retire (
       .clk             (clk),
       .rst_n           (rst_n),
-      .start           (slot_start[s]),
+      .start           (slot_start[s] && !renew),
+      .renew           (renew),
+      .seal            (seal),
+      .seal_seq        (slot_next_seq[s]),
       .start_info      (info),
       .frame_abort     (slot_abort[s]),
       .issue_busy      (issue_busy),
@@ -563,11 +614,105 @@ module spb_layer_sched
       .hold_written    (hold_written),
       .stop            (stop),
       .done            (retire_done),
+      .old_done        (old_done),
+      .draining        (draining),
       .done_status     (slot_status[s]),
       .done_iters      (slot_iters[s]),
       .retire_valid    (obs_retire_valid[s]),
       .retire_seq      (obs_retire_seq[s])
     );
+  end
+
+  // The decision buffer follows the frame that the walk retires
+  always_comb begin
+    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+      retire_frame[s] = slot_old_busy[s] ? slot_old_frame[s] : slot_frame[s];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+      if (slot_start[s]) begin
+        frame_base_q[slot_frame[s]] <= obs_renew[s] ? slot_next_seq[s][HOLD_W-1:0] : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Layer admission
+  // ---------------------------------------------------------------------------
+  // The lanes take one layer at a time. A staged layer is released once every
+  // edge released before it, of either slot, has been taken by its lane, and
+  // no sooner than n_m + n_m / 4 cycles after the previous release. A row of
+  // up to four edges holds the lane's VN engines for n_m cycles, so the gap
+  // keeps the engines below full load and a layer does not queue behind the
+  // one before it. The slots take turns.
+  localparam int               GAP_W   = NM_W + 1;
+  localparam logic [GAP_W-1:0] GAP_ONE = 1;
+
+  logic                  lanes_quiet;
+  logic                  lanes_quiet_q;
+  logic [GAP_W-1:0]      gap_q;
+  logic [SLOT_IDX_W-1:0] last_grant_q;
+  logic [SLOT_IDX_W-1:0] grant_slot;
+  logic [NM_W-1:0]       grant_nm;
+
+  always_comb begin
+    lanes_quiet = !(|release_grant) && !(|slot_flowing) && (gap_q <= GAP_ONE);
+    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+      if (|lane_valid[s]) begin
+        lanes_quiet = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    logic found;
+    found         = 1'b0;
+    grant_slot    = last_grant_q;
+    release_grant = '0;
+    for (int k = 1; k <= NUM_DEC_SLOTS; k++) begin
+      int candidate;
+      candidate = int'(last_grant_q) + k;
+      if (candidate >= NUM_DEC_SLOTS) begin
+        candidate = candidate - NUM_DEC_SLOTS;
+      end
+      if (!found && release_want[candidate]) begin
+        found      = 1'b1;
+        grant_slot = SLOT_IDX_W'(candidate);
+      end
+    end
+    if (found && lanes_quiet_q) begin
+      release_grant[grant_slot] = 1'b1;
+    end
+  end
+
+  assign grant_nm = stage_info_all[slot_frame[grant_slot]].cfg.nm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lanes_quiet_q <= 1'b0;
+      gap_q         <= '0;
+      last_grant_q  <= '0;
+    end else begin
+      lanes_quiet_q <= lanes_quiet;
+      if (|release_grant) begin
+        gap_q        <= GAP_W'(grant_nm) + GAP_W'(grant_nm >> 2) - GAP_ONE;
+        last_grant_q <= grant_slot;
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - GAP_ONE;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        obs_take_valid[s][l] = lane_valid[s][l] && lane_ready[s][l];
+        obs_take_edge[s][l]  = lane_edge[s][l].tag.edge_id;
+        obs_take_frame[s][l] = lane_edge[s][l].tag.frame;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -620,7 +765,7 @@ module spb_layer_sched
     .former_frame (chan_frame),
     .former_col   (chan_col),
     .former_sym   (chan_best),
-    .slot_frame   (slot_frame),
+    .slot_frame   (retire_frame),
     .ret_req      (db_req),
     .ret_we       (db_we),
     .ret_addr     (db_addr),

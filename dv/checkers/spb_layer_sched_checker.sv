@@ -15,10 +15,15 @@ module spb_layer_sched_checker
   input  logic            [NUM_DEC_SLOTS-1:0]           slot_busy,
   input  logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
   input  logic            [NUM_DEC_SLOTS-1:0]           slot_done,
+  input  logic            [NUM_DEC_SLOTS-1:0]           slot_done_old,
+  input  logic            [NUM_DEC_SLOTS-1:0]           slot_old_busy,
+  input  logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame,
+  input  logic            [NUM_DEC_SLOTS-1:0]           obs_renew,
 
   // Dispatch and retirement
-  input  logic            [NUM_DEC_SLOTS-1:0]           obs_disp_valid,
-  input  logic            [NUM_DEC_SLOTS-1:0][EDGE_W-1:0] obs_disp_edge,
+  input  logic            [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0] obs_take_valid,
+  input  logic            [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0][EDGE_W-1:0] obs_take_edge,
+  input  logic            [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0][FRAME_W-1:0] obs_take_frame,
   input  logic            [NUM_DEC_SLOTS-1:0]           obs_retire_valid,
   input  logic            [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] obs_retire_seq,
   input  logic            [NUM_DEC_SLOTS-1:0]           obs_layer_start,
@@ -73,9 +78,10 @@ module spb_layer_sched_checker
   // ---------------------------------------------------------------------------
   // Pending C2V writes per frame and edge
   // ---------------------------------------------------------------------------
-  // An edge is pending from its dispatch until the last word of its new C2V
-  // message holds its place in a bank queue. A sibling read of a pending edge
-  // would return a stale message, so it must never be requested.
+  // An edge is pending from the moment its lane takes it from the lane queue
+  // until the last word of its new C2V message holds its place in a bank
+  // queue. A sibling read of a pending edge would return a stale message, so
+  // it must never be requested.
   typedef struct packed {
     logic [FRAME_W-1:0] frame;
     logic [EDGE_W-1:0]  edge_id;
@@ -145,18 +151,20 @@ module spb_layer_sched_checker
         end
       end
 
-      // Dispatch opens a pending write, which must not already be open
+      // A lane taking an edge opens a pending write, which must not already be open
       for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-        if (obs_disp_valid[s]) begin
-          a_one_write_per_edge: assert (!pending[slot_frame[s]][obs_disp_edge[s]])
-            else $error("slot %0d dispatches edge %0d again before its write is done", s, obs_disp_edge[s]);
-          pending[slot_frame[s]][obs_disp_edge[s]] = 1'b1;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (obs_take_valid[s][l]) begin
+            a_one_write_per_edge: assert (!pending[obs_take_frame[s][l]][obs_take_edge[s][l]])
+              else $error("slot %0d issues edge %0d again before its write is done", s, obs_take_edge[s][l]);
+            pending[obs_take_frame[s][l]][obs_take_edge[s][l]] = 1'b1;
+          end
         end
       end
 
-      // Layers of a frame retire in order
+      // Layers of a slot retire in order, across the frames that follow a seal
       for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-        if (slot_start[s]) begin
+        if (slot_start[s] && !obs_renew[s]) begin
           retire_next[s] = 0;
         end else if (obs_retire_valid[s]) begin
           a_retire_order: assert (int'(obs_retire_seq[s]) == retire_next[s])
@@ -173,6 +181,12 @@ module spb_layer_sched_checker
               else $error("slot %0d ends its frame with the write of edge %0d pending", s, e);
           end
         end
+        if (slot_done_old[s]) begin
+          for (int e = 0; e < E_MAX; e++) begin
+            a_old_drained: assert (!pending[slot_old_frame[s]][e])
+              else $error("slot %0d ends its sealed frame with the write of edge %0d pending", s, e);
+          end
+        end
       end
     end
   end
@@ -186,7 +200,7 @@ module spb_layer_sched_checker
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         issued_q <= '0;
-      end else if (slot_start[s]) begin
+      end else if (slot_start[s] && !obs_renew[s]) begin
         issued_q <= '0;
       end else if (obs_layer_start[s]) begin
         issued_q <= issued_q + 1'b1;
@@ -201,6 +215,12 @@ module spb_layer_sched_checker
 
     a_busy_start: assert property (@(posedge clk) disable iff (!rst_n)
       slot_start[s] |-> slot_busy[s]);
+
+    a_old_done_busy: assert property (@(posedge clk) disable iff (!rst_n)
+      slot_done_old[s] |-> slot_old_busy[s]);
+
+    a_renew_old: assert property (@(posedge clk) disable iff (!rst_n)
+      obs_renew[s] |-> slot_old_busy[s] && slot_old_frame[s] != slot_frame[s]);
 
     a_et_hold: assert property (@(posedge clk) disable iff (!rst_n)
       et_req_valid[s] && !et_req_ready[s] |=>
@@ -242,8 +262,51 @@ module spb_layer_sched_checker
   a_bits_after_result: assert property (@(posedge clk) disable iff (!rst_n)
     res_valid |-> !bits_valid);
 
+  // The lanes take one released layer at a time
+  a_one_release: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(obs_layer_start));
+
   // Slots never hold one frame twice
   a_slot_frames: assert property (@(posedge clk) disable iff (!rst_n)
     &slot_busy |-> slot_frame[0] != slot_frame[1]);
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_res_converged: cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res_ready && res_status == ST_CONVERGED);
+
+  c_res_failed: cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res_ready && res_status == ST_FAILED);
+
+  c_res_aborted: cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res_ready && res_status == ST_ABORTED);
+
+  c_res_bad_profile: cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && res_ready && res_status == ST_BAD_PROFILE);
+
+  c_two_frames: cover property (@(posedge clk) disable iff (!rst_n)
+    &slot_busy);
+
+  c_res_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    res_valid && !res_ready);
+
+  c_bits_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    bits_valid && !bits_ready);
+
+  c_former_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    former_valid && !former_ready);
+
+  c_vn_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    |(vn_valid & ~vn_ready));
+
+  c_edge_table_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    |(et_req_valid & ~et_req_ready));
+
+  c_mem_read_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    |(mem_rd_valid & ~mem_rd_ready));
+
+  c_mem_write_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    |(mem_wr_valid & ~mem_wr_ready));
 
 endmodule
