@@ -47,7 +47,11 @@ module spb_frame_table
   output logic            [NUM_DEC_SLOTS-1:0]     slot_busy,
   output logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
   output logic            [NUM_DEC_SLOTS-1:0]     slot_abort,
+  input  logic            [NUM_DEC_SLOTS-1:0]     slot_open,
+  output logic            [NUM_DEC_SLOTS-1:0]     slot_old_busy,
+  output logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame,
   input  logic            [NUM_DEC_SLOTS-1:0]     slot_done,
+  input  logic            [NUM_DEC_SLOTS-1:0]     slot_done_old,
   input  spb_status_e     [NUM_DEC_SLOTS-1:0]     slot_status,
   input  logic            [NUM_DEC_SLOTS-1:0][ITER_W-1:0] slot_iters,
 
@@ -125,6 +129,9 @@ module spb_frame_table
   logic [ORDER_DEPTH-1:0] ord_live;
   logic [ORDER_DEPTH-1:0] ord_abort_hit;
   logic [NUM_FRAMES-1:0]  rel_pick;
+  logic                   frame_rel;
+  logic                   job_rel_q;
+  logic [COPY_W-1:0]      job_rel_copy_q;
   logic                   stage_head_valid;
   logic [FRAME_W-1:0]     stage_head;
   logic                   stage_fire;
@@ -294,14 +301,27 @@ module spb_frame_table
   logic [NUM_DEC_SLOTS-1:0]              slot_busy_q;
   logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame_q;
   logic [NUM_DEC_SLOTS-1:0]              slot_start_q;
+  logic [NUM_DEC_SLOTS-1:0]              slot_old_busy_q;
+  logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame_q;
+  logic                                  assign_renew;
 
+  // A free slot first, then a slot whose frame is sealed and still retiring
   always_comb begin
-    assign_any  = 1'b0;
-    assign_slot = '0;
+    assign_any   = 1'b0;
+    assign_renew = 1'b0;
+    assign_slot  = '0;
+    for (int s = NUM_DEC_SLOTS - 1; s >= 0; s--) begin
+      if (slot_busy_q[s] && slot_open[s] && !slot_done[s] && !slot_old_busy_q[s]) begin
+        assign_any   = 1'b1;
+        assign_renew = 1'b1;
+        assign_slot  = SLOT_IDX_W'(unsigned'(s));
+      end
+    end
     for (int s = NUM_DEC_SLOTS - 1; s >= 0; s--) begin
       if (!slot_busy_q[s]) begin
-        assign_any  = 1'b1;
-        assign_slot = SLOT_IDX_W'(unsigned'(s));
+        assign_any   = 1'b1;
+        assign_renew = 1'b0;
+        assign_slot  = SLOT_IDX_W'(unsigned'(s));
       end
     end
   end
@@ -311,31 +331,39 @@ module spb_frame_table
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_busy_q  <= '0;
-      slot_start_q <= '0;
+      slot_busy_q     <= '0;
+      slot_start_q    <= '0;
+      slot_old_busy_q <= '0;
     end else begin
       slot_start_q <= '0;
       for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
         if (slot_done[s]) begin
           slot_busy_q[s] <= 1'b0;
         end
+        if (slot_done_old[s]) begin
+          slot_old_busy_q[s] <= 1'b0;
+        end
       end
       if (assign_fire && !aborted_q[ready_frame]) begin
-        slot_busy_q[assign_slot]  <= 1'b1;
-        slot_start_q[assign_slot] <= 1'b1;
+        slot_busy_q[assign_slot]     <= 1'b1;
+        slot_start_q[assign_slot]    <= 1'b1;
+        slot_old_busy_q[assign_slot] <= assign_renew;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (assign_fire && !aborted_q[ready_frame]) begin
-      slot_frame_q[assign_slot] <= ready_frame;
+      slot_frame_q[assign_slot]     <= ready_frame;
+      slot_old_frame_q[assign_slot] <= slot_frame_q[assign_slot];
     end
   end
 
-  assign slot_start = slot_start_q;
-  assign slot_busy  = slot_busy_q;
-  assign slot_frame = slot_frame_q;
+  assign slot_start     = slot_start_q;
+  assign slot_busy      = slot_busy_q;
+  assign slot_frame     = slot_frame_q;
+  assign slot_old_busy  = slot_old_busy_q;
+  assign slot_old_frame = slot_old_frame_q;
 
   always_comb begin
     for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
@@ -389,8 +417,12 @@ module spb_frame_table
           state_q[slot_frame_q[s]]    <= FR_DONE;
           rel_pend_q[slot_frame_q[s]] <= 1'b1;
         end
+        if (slot_done_old[s]) begin
+          state_q[slot_old_frame_q[s]]    <= FR_DONE;
+          rel_pend_q[slot_old_frame_q[s]] <= 1'b1;
+        end
       end
-      if (rel_valid) begin
+      if (frame_rel) begin
         for (int f = 0; f < NUM_FRAMES; f++) begin
           if (rel_pick[f]) begin
             rel_pend_q[f] <= 1'b0;
@@ -455,6 +487,11 @@ module spb_frame_table
         iters_q[slot_frame_q[s]]  <= slot_iters[s];
         cause_q[slot_frame_q[s]]  <= CAUSE_NONE;
       end
+      if (slot_done_old[s]) begin
+        status_q[slot_old_frame_q[s]] <= slot_status[s];
+        iters_q[slot_old_frame_q[s]]  <= slot_iters[s];
+        cause_q[slot_old_frame_q[s]]  <= CAUSE_NONE;
+      end
     end
   end
 
@@ -463,17 +500,34 @@ module spb_frame_table
   // ---------------------------------------------------------------------------
   // Copy release, one per cycle
   // ---------------------------------------------------------------------------
+  // A job without a frame (a bad or uncommitted profile) holds its reference
+  // until its result leaves, and its release goes ahead of the frames'.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_rel_q <= 1'b0;
+    end else begin
+      job_rel_q <= out_fire && !head_frame_job;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_fire) begin
+      job_rel_copy_q <= ord_job_q[ord_head_q].copy;
+    end
+  end
+
   always_comb begin
     rel_pick = rel_pend_q & (~rel_pend_q + 1'b1);
-    rel_copy = '0;
+    rel_copy = job_rel_copy_q;
     for (int f = 0; f < NUM_FRAMES; f++) begin
-      if (rel_pick[f]) begin
+      if (rel_pick[f] && !job_rel_q) begin
         rel_copy = info_q[f].copy;
       end
     end
   end
 
-  assign rel_valid = (rel_pend_q != '0);
+  assign frame_rel = (rel_pend_q != '0) && !job_rel_q;
+  assign rel_valid = frame_rel || job_rel_q;
 
   // ---------------------------------------------------------------------------
   // Head of the job order

@@ -514,12 +514,12 @@ class Bench {
       sample_et();
       if (top_->rel_valid) release(top_->rel_copy);
 
+      // Every accepted job holds a reference, also one on a bad or
+      // uncommitted profile, until its result leaves the core
       if (job_fire) {
         const Job& j = jobs_[next_job];
-        if (j.spec.copy_ok) {
-          refcount_[j.spec.copy]++;
-          accepted_copy_.push_back(j.spec.copy);
-        }
+        refcount_[j.spec.copy]++;
+        accepted_copy_.push_back(j.spec.copy);
         next_job++;
       }
 
