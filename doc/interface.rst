@@ -459,6 +459,14 @@ every later record of the ring in its completion queue, sets CPL_ERROR and stops
 ring. Software clears CPL_ERROR and DESC_ERROR by writing one to them, which restarts the
 ring. Held records are then written in order, each exactly once.
 
+The descriptor whose fetch got the error response is not consumed: SQ_HEAD keeps its
+index, and the descriptor is fetched again when the ring restarts. A fetch that is under
+way when a ring stops still completes, and its job is accepted. A job ended by an error
+response on a data read or write leaves its HARQ buffer as a software abort does (Section
+5.4), so an error response on the write-back always invalidates the buffer. When errors
+of two kinds are reported in one cycle, ERROR_INFO records the descriptor fetch or
+completion write error.
+
 5. Inline Jobs
 ==============
 
@@ -487,7 +495,9 @@ whose llr_count differs from (N - P(RV)).m for the slot's active copy (the count
 LLRs actually received is compared with llr_count to the LLR, not only to the beat),
 completes as
 ABORTED with cause LENGTH, and the rest of the burst up to TLAST is accepted and dropped.
-The BURST_ERROR interrupt cause is raised.
+The BURST_ERROR interrupt cause is raised. A burst on a slot whose active copy is bad or
+uncommitted completes as BAD_PROFILE even when its length is also wrong, and a TLAST on
+the wrong beat still raises BURST_ERROR.
 
 5.2 Output packet
 -----------------
@@ -539,7 +549,11 @@ aborted job is squashed at any stage, its outstanding transfers drain, and it co
 as ABORTED with cause SW_ABORT and iteration count 0. Its HARQ buffer is touched only
 while the job holds the process lock: the buffer is invalidated if the job's write-back
 had begun, and the lock is released in every case. An abort that arrives after the job's
-final status is fixed (its completion record or packet is under way) does nothing.
+final status is fixed (its completion record or packet is under way) does nothing. The
+status of a job that has failed one of the checks of Section 6 is final, so an abort of
+such a job also does nothing. In Inline that job, and a job whose packet is under way,
+still counts as the oldest job that has not completed, so the abort is not passed on to a
+later job.
 
 6. Statuses and Causes
 ======================

@@ -104,16 +104,6 @@ module spb_dma
   localparam ro_cnt_t READS_FULL  = ro_cnt_t'(MAX_READS);
   localparam wo_cnt_t WRITES_FULL = wo_cnt_t'(MAX_WRITES);
 
-  logic live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
   assign axi_arid    = '0;
   assign axi_arsize  = AXSIZE_16;
   assign axi_arburst = BURST_INC;
@@ -125,8 +115,12 @@ module spb_dma
   assign axi_awcache = CACHE_BUF;
   assign axi_awprot  = '0;
   assign axi_wstrb   = '1;
-  assign axi_rready  = live_q;
-  assign axi_bready  = live_q;
+
+  // The ready outputs follow the synchronized reset itself, so they are low in
+  // reset and high from the first cycle after it. A flop cleared by reset
+  // would hold them low for one more cycle.
+  assign axi_rready  = rst_n;
+  assign axi_bready  = rst_n;
 
   // ---------------------------------------------------------------------------
   // Read channels

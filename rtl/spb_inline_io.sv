@@ -179,6 +179,7 @@ module spb_inline_io
   logic                                rr_done_length_error;
   logic                                res_taken;
   logic                                res_erased;
+  logic                                seq_abort_valid;
 
   spb_inline_seq #(
     .ERASED_W (ERASED_W)
@@ -248,7 +249,7 @@ module spb_inline_io
     .res_taken            (res_taken),
     .res_seq              (core_res_job.seq[ERASED_W-1:0]),
     .res_erased           (res_erased),
-    .abort_valid          (abort_valid)
+    .abort_valid          (seq_abort_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -312,6 +313,7 @@ module spb_inline_io
   // ---------------------------------------------------------------------------
   // Output packets
   // ---------------------------------------------------------------------------
+  logic packet_busy;
   logic packet_done;
 
   spb_out_packet u_out_packet (
@@ -333,8 +335,14 @@ module spb_inline_io
     .axis_out_tlast  (axis_out_tlast),
     .axis_out_tvalid (axis_out_tvalid),
     .axis_out_tready (axis_out_tready),
+    .packet_busy     (packet_busy),
     .packet_done     (packet_done)
   );
+
+  // An abort while a packet is under way names the job of that packet, whose
+  // status is already final, so it is dropped here rather than passed on to
+  // the next job.
+  assign seq_abort_valid = abort_valid && !packet_busy;
 
   assign res_taken     = core_res_valid && core_res_ready;
   assign completed_inc = packet_done;

@@ -437,9 +437,12 @@ module spb_inline_seq
   logic             at_head;
   logic             to_core;
   logic             core_abort_q;
+  logic             failed_named;
   logic [SEQ_W-1:0] core_abort_seq_q;
   logic             stream_abort_q;
   logic             length_abort;
+
+  logic [(1 << ERASED_W)-1:0] failed_q;
 
   // Rate recovery repeats the length check; bursts reach it only after theirs,
   // so a correct burst never triggers it. The buffer is then invalidated.
@@ -453,6 +456,10 @@ module spb_inline_seq
   assign mark_incoming = (abort_valid && any_job && !in_core && !head_valid && fe_busy && q_push)
                       || (fe_abort_pend_q && q_push);
   assign fe_abort      = abort_valid && any_job && !in_core && !head_valid && fe_busy && !fe_job_valid;
+
+  // A job that failed a check here has its final status, so an abort of it is
+  // not passed on to the core, which would turn it into SW_ABORT.
+  assign failed_named = in_core ? failed_q[res_seq_q[ERASED_W-1:0]] : state_q == H_FAILED;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -473,9 +480,9 @@ module spb_inline_seq
       end else if (abort_valid && any_job && !in_core && !head_valid && fe_job_valid) begin
         fe_abort_pend_q <= 1'b1;
       end
-      core_abort_q   <= to_core || (stream_start && head.fail);
+      core_abort_q   <= (to_core && !failed_named) || (stream_start && head.fail);
       stream_abort_q <= (to_core && in_core && stream_active_q && stream_seq_q == res_seq_q)
-                     || (stream_start && (head.fail || to_core)) || length_abort;
+                     || (stream_start && (head.fail || (to_core && !in_core))) || length_abort;
     end
   end
 
@@ -492,7 +499,7 @@ module spb_inline_seq
   assign core_abort_seq   = core_abort_seq_q;
 
   // ---------------------------------------------------------------------------
-  // HARQ erasure by job
+  // HARQ erasure and check failures by job
   // ---------------------------------------------------------------------------
   // Jobs between issue and packet are far fewer than 64, so the low sequence
   // bits name one job.
@@ -501,6 +508,7 @@ module spb_inline_seq
   always_ff @(posedge clk) begin
     if (core_job_fire) begin
       erased_q[head.job.seq[ERASED_W-1:0]] <= state_q == H_ISSUE && erase_q;
+      failed_q[head.job.seq[ERASED_W-1:0]] <= state_q == H_FAILED;
     end
   end
 

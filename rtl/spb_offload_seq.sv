@@ -690,6 +690,9 @@ module spb_offload_seq
   logic             rd_abort;
   logic             core_abort_q;
   logic [SEQ_W-1:0] core_abort_seq_q;
+  logic             failed_named;
+
+  logic [(1 << ERASED_W)-1:0] failed_q;
 
   assign age      = abort_seq - res_seq_q;
   assign in_core  = age < issue_seq_q - res_seq_q;
@@ -698,6 +701,10 @@ module spb_offload_seq
   assign sw_stream = to_core && st_active_q && abort_seq == st_seq_q && !aborted_q && !stream_start;
   assign start_hit = to_core && stream_start && abort_seq == head.job.seq;
   assign rd_abort  = read_err_now && !aborted_q && !sw_stream;
+
+  // A job that failed a check here has its final status, so an abort of it is
+  // not passed on to the core, which would turn it into SW_ABORT.
+  assign failed_named = in_core ? failed_q[abort_seq[ERASED_W-1:0]] : state_q == H_FAILED;
 
   always_comb begin
     mark = '0;
@@ -730,7 +737,7 @@ module spb_offload_seq
       if (job_push) begin
         accept_seq_q <= accept_seq_q + SEQ_W'(1'b1);
       end
-      core_abort_q <= to_core;
+      core_abort_q <= to_core && !failed_named;
       if (stream_start) begin
         aborted_q <= start_hit || head.marked;
       end else if (stream_abort) begin
@@ -754,7 +761,7 @@ module spb_offload_seq
   assign core_abort_seq   = core_abort_seq_q;
 
   // ---------------------------------------------------------------------------
-  // HARQ erasure by job
+  // HARQ erasure and check failures by job
   // ---------------------------------------------------------------------------
   // Jobs in flight are at most four rings of 16, so the low sequence bits name
   // one job.
@@ -763,6 +770,7 @@ module spb_offload_seq
   always_ff @(posedge clk) begin
     if (core_job_fire) begin
       erased_q[head.job.seq[ERASED_W-1:0]] <= state_q == H_ISSUE && erase_q;
+      failed_q[head.job.seq[ERASED_W-1:0]] <= state_q == H_FAILED;
     end
   end
 

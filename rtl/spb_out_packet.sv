@@ -30,6 +30,7 @@ module spb_out_packet
   output logic                 axis_out_tvalid,
   input  logic                 axis_out_tready,
 
+  output logic                 packet_busy,
   output logic                 packet_done
 );
 
@@ -103,6 +104,7 @@ module spb_out_packet
     end
   end
 
+  assign packet_busy = axis_out_tvalid || data_q;
   assign packet_done = axis_out_tvalid && axis_out_tready && axis_out_tlast;
 
 endmodule

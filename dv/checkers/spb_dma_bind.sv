@@ -3,6 +3,7 @@
 // =============================================================================
 
 bind spb_dma spb_dma_checker #(
+  .NW         (NW),
   .MAX_READS  (MAX_READS),
   .MAX_WRITES (MAX_WRITES),
   .ROW        (ROW),
@@ -28,7 +29,9 @@ bind spb_dma spb_dma_checker #(
   .axi_rready     (axi_rready),
   .rorder_count_q (rorder_count_q),
   .worder_count_q (worder_count_q),
-  .border_count_q (border_count_q)
+  .border_count_q (border_count_q),
+  .wreq_valid     (wreq_valid),
+  .wreq_ready     (wreq_ready)
 );
 
 bind spb_dma_rd_chan spb_dma_fifo_checker #(

@@ -5,6 +5,7 @@
 module spb_dma_checker
   import spb_pkg::*;
 #(
+  parameter int NW         = 3,
   parameter int MAX_READS  = 8,
   parameter int MAX_WRITES = 8,
   parameter int ROW        = 3,
@@ -30,7 +31,9 @@ module spb_dma_checker
   input  logic                axi_rready,
   input  logic [ROW:0]        rorder_count_q,
   input  logic [WOW:0]        worder_count_q,
-  input  logic [WOW:0]        border_count_q
+  input  logic [WOW:0]        border_count_q,
+  input  logic [NW-1:0]       wreq_valid,
+  input  logic [NW-1:0]       wreq_ready
 );
 
   localparam int PAGE = 4096;
@@ -44,6 +47,11 @@ module spb_dma_checker
 
   a_reset_quiet: assert property (@(posedge clk)
     !rst_n && reset_held_q |-> !axi_arvalid && !axi_awvalid && !axi_wvalid && !axi_rready && !axi_bready);
+
+  // Read data and write responses are taken in every cycle out of reset,
+  // including the first one
+  a_resp_ready: assert property (@(posedge clk)
+    rst_n |-> axi_rready && axi_bready);
 
   // ---------------------------------------------------------------------------
   // Handshake stability
@@ -82,5 +90,64 @@ module spb_dma_checker
 
   a_b_expected: assert property (@(posedge clk) disable iff (!rst_n)
     axi_bvalid && axi_bready |-> border_count_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Write address round robin
+  // ---------------------------------------------------------------------------
+  // After a grant the order starts at the next channel up and ends at the one
+  // just granted. The reference rotates a doubled request vector.
+  logic [NW-1:0]   aw_last_q;
+  logic            aw_granted_q;
+  logic [2*NW-1:0] aw_doubled;
+  logic [NW-1:0]   aw_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_last_q    <= '0;
+      aw_granted_q <= 1'b0;
+    end else if (wreq_ready != '0) begin
+      aw_last_q    <= wreq_ready;
+      aw_granted_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    aw_doubled  = {wreq_valid, wreq_valid};
+    aw_expected = '0;
+    for (int shift = 0; shift < NW; shift++) begin
+      if (aw_last_q[shift]) begin
+        aw_doubled = aw_doubled >> (shift + 1);
+        for (int step = NW - 1; step >= 0; step--) begin
+          if (aw_doubled[step]) begin
+            aw_expected = NW'(1) << ((shift + 1 + step) % NW);
+          end
+        end
+      end
+    end
+  end
+
+  a_aw_one_grant: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(wreq_ready) && (wreq_ready & ~wreq_valid) == '0);
+
+  a_aw_round_robin: assert property (@(posedge clk) disable iff (!rst_n)
+    aw_granted_q && wreq_ready != '0 |-> wreq_ready == aw_expected);
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_reads_max: cover property (@(posedge clk) disable iff (!rst_n)
+    int'(rorder_count_q) == MAX_READS);
+
+  c_writes_max: cover property (@(posedge clk) disable iff (!rst_n)
+    int'(border_count_q) == MAX_WRITES);
+
+  c_ar_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    axi_arvalid && !axi_arready);
+
+  c_aw_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    axi_awvalid && !axi_awready);
+
+  c_w_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    axi_wvalid && !axi_wready);
 
 endmodule

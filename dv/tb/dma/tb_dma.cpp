@@ -174,7 +174,11 @@ int main(int argc, char** argv) {
   top.axi_bvalid = 0;
   top.axi_arready = 0;
   top.axi_rvalid = 0;
+  top.rst_n = 0;
+  bench.settle();
+  if (top.axi_rready || top.axi_bready) tb::fail(test_name, "RREADY or BREADY high in reset");
   bench.reset(5);
+  if (!top.axi_rready || !top.axi_bready) tb::fail(test_name, "RREADY or BREADY low in the first cycle after reset");
 
   for (int c = 0; c < kChannels; ++c) {
     rcmd_left[c] = c == 2 ? options.commands / 2 : options.commands;

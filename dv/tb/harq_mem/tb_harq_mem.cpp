@@ -11,11 +11,14 @@
 
 #include "Vtb_harq_mem.h"
 #include "../common/spb_io_tb.h"
+#include "../common/spb_slots_tb.h"
 
 namespace {
 
 using tb::HdrImage;
 using tb::JobRec;
+using tb::Slot;
+using tb::slot_cause;
 
 std::string test_name;
 tb::Rng rng;
@@ -31,46 +34,19 @@ struct Options {
   int length     = 0;      // percent of bursts with a length disagreement
   int abort_pre  = 0;      // percent of good jobs aborted before their stream
   int abort_mid  = 0;      // percent of good jobs aborted during write-back
+  int late       = 0;      // percent of cycles with a packet under way that write an abort
+  int abort_failed = 0;    // percent of failed jobs aborted in the core
+  int abort_core = 0;      // percent of good jobs aborted after their stream, as the next job is issued
   int max_bits   = 4096;
 };
 
-// -----------------------------------------------------------------------------
-// Slots
-// -----------------------------------------------------------------------------
-struct Slot {
-  bool committed = false;
-  bool good = false;
-  int gen = 0;
-  int copy = 0;
-  spb::Profile prof;
-  HdrImage hdr;
-  uint32_t derived = 0;
-};
-
-Slot slots[8];
-
-void commit(int s, const Options& options, bool new_shape) {
-  Slot& slot = slots[s];
-  slot.committed = true;
-  slot.gen = (slot.gen + 1) & 0xFF;
-  slot.copy = s * 2 + ((slot.copy & 1) ^ 1);
-  slot.good = true;
-  if (new_shape || slot.prof.n == 0) slot.prof = tb::random_shape(rng, options.max_bits);
-  slot.hdr = tb::pack_hdr(slot.prof, rng);
-  slot.derived = tb::pack_derived(slot.prof, tb::pick(rng, 1, 512));
-}
-
-int slot_cause(const Slot& slot) {
-  if (!slot.committed) return spb::CAUSE_NOT_COMMITTED;
-  if (!slot.good) return spb::CAUSE_PROFILE_BAD;
-  return spb::CAUSE_NONE;
-}
+Slot slots[tb::kSlots];
 
 // -----------------------------------------------------------------------------
 // Jobs
 // -----------------------------------------------------------------------------
 enum Kind { GOOD, BAD_SLOT, LENGTH };
-enum Plan { PLAN_NONE, PLAN_PRE, PLAN_MID };
+enum Plan { PLAN_NONE, PLAN_PRE, PLAN_MID, PLAN_CORE };
 
 struct Job {
   Kind kind = GOOD;
@@ -104,6 +80,7 @@ struct Job {
   bool core_aborted = false;
   int core_abort_cause = 0;
   bool result_made = false;
+  int core_wait = 0;
 };
 
 std::vector<Job> jobs;          // by sequence number
@@ -116,17 +93,6 @@ struct Proc {
   std::vector<int8_t> llr;
 };
 Proc procs[16];
-
-uint64_t tuser(const Job& j) {
-  uint64_t u = 0;
-  tb::set(u, tb::burst_f::kTag, uint64_t(j.tag));
-  tb::set(u, tb::burst_f::kSlot, uint64_t(j.slot));
-  tb::set(u, tb::burst_f::kRv, uint64_t(j.rv));
-  tb::set(u, tb::burst_f::kHarq, uint64_t(j.harq));
-  tb::set(u, tb::burst_f::kNewData, j.new_data);
-  tb::set(u, tb::burst_f::kLlrCount, uint64_t(j.llr_count));
-  return u;
-}
 
 Job make_job(const Options& options) {
   Job j;
@@ -271,6 +237,9 @@ struct Counts {
   int res_taken = 0;
   int aborts_pre = 0;
   int aborts_mid = 0;
+  int aborts_late = 0;
+  int aborts_failed = 0;
+  int aborts_core = 0;
   int erased = 0;
   int combined = 0;
 };
@@ -302,7 +271,10 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
     if (!sending && !to_send.empty()) {
       current = to_send.front();
       to_send.pop_front();
-      if (tb::chance(rng, options.commits)) commit(current.slot < 6 ? current.slot : 0, options, tb::chance(rng, 30));
+      if (tb::chance(rng, options.commits)) {
+        const int s = current.slot < tb::kGoodSlots ? current.slot : 0;
+        tb::commit_slot(slots, s, rng, options.max_bits, tb::chance(rng, 30));
+      }
       build_burst(current);
       sending = true;
       beat = 0;
@@ -310,29 +282,49 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
     if (sending && !in_valid && !tb::chance(rng, options.bp)) in_valid = true;
     bench->axis_in_tvalid = in_valid;
     bench->axis_in_tdata = sending ? current.beats[size_t(beat)] : rng();
-    bench->axis_in_tuser = sending && beat == 0 ? tuser(current) : rng() & 0xFFFFFFFFFFFFull;
+    bench->axis_in_tuser = sending && beat == 0 ? tb::burst_tuser(current) : rng() & 0xFFFFFFFFFFFFull;
     bench->axis_in_tlast = sending && beat == int(current.beats.size()) - 1;
     bench->enable = 1;
 
     const Slot& slot = slots[sending ? current.slot : 0];
     bench->acc_ready = !tb::chance(rng, options.bp / 2);
-    bench->acc_copy = uint8_t(slot.copy);
-    bench->acc_gen = uint8_t(slot.gen);
-    for (int w = 0; w < tb::hdr_f::kWords; ++w) bench->acc_hdr[w] = slot.hdr.w[w];
-    bench->acc_derived = slot.derived;
-    bench->acc_ok = slot_cause(slot) == spb::CAUSE_NONE;
-    bench->acc_cause = uint8_t(slot_cause(slot));
+    tb::drive_acc(bench.operator->(), slot);
 
-    // Abort plans: the victim must be the oldest job without a result
+    // Abort plans: the victim must be the oldest job without a packet. A victim
+    // in the core is aborted in the cycle in which the next job is issued, or
+    // after a while if none comes.
     bench->abort_valid = 0;
-    if (victim >= 0 && victim < int(jobs.size()) && !jobs[size_t(victim)].abort_sent && n.res_taken == victim) {
+    bool issue_now = false;
+    if (victim >= 0 && victim < int(jobs.size()) && !jobs[size_t(victim)].abort_sent && n.res_taken == victim &&
+        n.packets == victim) {
       Job& v = jobs[size_t(victim)];
-      const bool ready = v.plan == PLAN_PRE ? !v.in_core : (v.in_core && v.llr_seen >= 64);
+      bool ready = v.plan == PLAN_PRE ? !v.in_core : (v.in_core && v.llr_seen >= 64);
+      if (v.plan == PLAN_CORE) {
+        ready = v.stream_done && (bench->core_job_valid || ++v.core_wait > 300);
+        issue_now = ready && bench->core_job_valid;
+      }
       if (ready) {
         bench->abort_valid = 1;
         v.abort_sent = true;
         if (v.plan == PLAN_PRE) ++n.aborts_pre;
-        else ++n.aborts_mid;
+        else if (v.plan == PLAN_MID) ++n.aborts_mid;
+        else ++n.aborts_core;
+      }
+    }
+
+    // An abort while a packet is under way names the job of that packet, so it does nothing
+    if (!bench->abort_valid && !seen_packet.empty() && tb::chance(rng, options.late)) {
+      bench->abort_valid = 1;
+      ++n.aborts_late;
+    }
+
+    // An abort of a job that failed a check does nothing
+    if (!bench->abort_valid && options.abort_failed > 0 && n.packets == n.res_taken && n.res_taken < int(jobs.size())) {
+      Job& o = jobs[size_t(n.res_taken)];
+      if (o.in_core && (!o.copy_ok || o.kind == LENGTH) && !o.abort_sent && tb::chance(rng, options.abort_failed)) {
+        bench->abort_valid = 1;
+        o.abort_sent = true;
+        ++n.aborts_failed;
       }
     }
 
@@ -343,7 +335,10 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
       if (seq < int(jobs.size()) && jobs[size_t(seq)].plan == PLAN_PRE && !jobs[size_t(seq)].abort_sent)
         job_hold = true;
     }
-    bench->core_job_ready = !job_hold && !tb::chance(rng, options.bp);
+    if (victim >= 0 && victim < int(jobs.size()) && jobs[size_t(victim)].plan == PLAN_CORE &&
+        jobs[size_t(victim)].stream_done && !jobs[size_t(victim)].abort_sent)
+      job_hold = true;
+    bench->core_job_ready = issue_now || (!job_hold && !tb::chance(rng, options.bp));
 
     // LLR port: a mid-stream victim stalls after eight beats until its abort
     int stream_seq = -1;
@@ -364,7 +359,7 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
     // Results in order
     if (!res_presenting && !out_phase && next_result < core_order.size()) {
       Job& j = jobs[size_t(core_order[next_result])];
-      const bool ready = !j.copy_ok || j.stream_done;
+      const bool ready = (!j.copy_ok || j.stream_done) && !(j.plan == PLAN_CORE && !j.core_aborted);
       if (ready && !tb::chance(rng, options.bp)) {
         res = make_result(j);
         j.result_made = true;
@@ -412,6 +407,7 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
       if (current.kind == GOOD && current.copy_ok && victim < 0 && current.prof.n * current.prof.m >= 128) {
         if (tb::chance(rng, options.abort_pre)) current.plan = PLAN_PRE;
         else if (tb::chance(rng, options.abort_mid)) current.plan = PLAN_MID;
+        else if (options.abort_core > 0 && tb::chance(rng, options.abort_core)) current.plan = PLAN_CORE;
         if (current.plan != PLAN_NONE) victim = current.rec.seq;
       }
       jobs.push_back(current);
@@ -457,7 +453,9 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
         if (j.kind == LENGTH) {
           if (cause != spb::CAUSE_LENGTH || j.llr_seen != 0) tb::fail(test_name, "length job without a lone LENGTH beat");
         } else {
-          if (!j.abort_sent) tb::fail(test_name, "stream of seq " + std::to_string(stream_seq) + " aborted unasked");
+          if (!j.abort_sent)
+            tb::fail(test_name, "stream of seq " + std::to_string(stream_seq) + " kind " + std::to_string(int(j.kind)) +
+                                    " cause " + std::to_string(cause) + " aborted unasked");
           if (cause != spb::CAUSE_SW_ABORT) tb::fail(test_name, "abort beat cause not SW_ABORT");
           if (j.plan == PLAN_PRE && j.llr_seen != 0) tb::fail(test_name, "pre-stream abort after data beats");
           if (j.llr_seen != 0 && !j.core_aborted) tb::fail(test_name, "abort beat before the core abort");
@@ -560,6 +558,9 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
     bench.tick();
   }
 
+  if (options.late > 0 && n.aborts_late == 0) tb::fail(test_name, "no abort written while a packet was under way");
+  if (options.abort_failed > 0 && n.aborts_failed == 0) tb::fail(test_name, "no abort of a job that failed a check");
+  if (options.abort_core > 0 && n.aborts_core == 0) tb::fail(test_name, "no abort of a job after its stream");
   if (n.burst_errors != n.expected_burst_errors)
     tb::fail(test_name, "BURST_ERROR events " + std::to_string(n.burst_errors) + ", expected " +
                             std::to_string(n.expected_burst_errors));
@@ -573,8 +574,9 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
     bench.tick();
   }
   std::printf("%d jobs, %d retransmissions combined, %d erased, %d aborted before and %d during the stream, "
-              "%d burst errors, %llu cycles\n",
-              n.accepted, n.combined, n.erased, n.aborts_pre, n.aborts_mid, n.burst_errors,
+              "%d after it, %d aborts during a packet, %d of failed jobs, %d burst errors, %llu cycles\n",
+              n.accepted, n.combined, n.erased, n.aborts_pre, n.aborts_mid, n.aborts_core, n.aborts_late, n.aborts_failed,
+              n.burst_errors,
               (unsigned long long)bench.cycle());
 }
 
@@ -595,17 +597,13 @@ int main(int argc, char** argv) {
   options.length = int(tb::plusarg(argc, argv, "length", 0));
   options.abort_pre = int(tb::plusarg(argc, argv, "abort_pre", 0));
   options.abort_mid = int(tb::plusarg(argc, argv, "abort_mid", 0));
+  options.late = int(tb::plusarg(argc, argv, "late", 0));
+  options.abort_failed = int(tb::plusarg(argc, argv, "abort_failed", 0));
+  options.abort_core = int(tb::plusarg(argc, argv, "abort_core", 0));
   options.max_bits = int(tb::plusarg(argc, argv, "max_bits", 4096));
   if (options.procs < 1 || options.procs > 16) tb::fail(test_name, "procs out of range");
 
-  for (int s = 0; s < 6; ++s) commit(s, options, true);
-  slots[6] = slots[0];
-  slots[6].copy = 12;
-  slots[6].good = false;
-  slots[7] = Slot();
-  slots[7].copy = 14;
-  slots[7].prof = tb::random_shape(rng, options.max_bits);
-  slots[7].hdr = tb::pack_hdr(slots[7].prof, rng);
+  tb::init_slots(slots, rng, options.max_bits);
 
   for (int i = 0; i < options.jobs; ++i) to_send.push_back(make_job(options));
 

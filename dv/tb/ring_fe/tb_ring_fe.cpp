@@ -53,6 +53,9 @@ struct Options {
   int aborts      = 0;
   int procs       = 4;
   int max_bits    = 1024;
+  int rd_old      = 0;
+  int late        = 0;
+  int abort_failed = 0;
 };
 Options options;
 
@@ -81,7 +84,7 @@ int acc_cause_of(const Slot& s, int op) {
 // -----------------------------------------------------------------------------
 // Jobs
 // -----------------------------------------------------------------------------
-enum Kind { NORMAL, BAD, LENGTH, RD_ERR, WR_HARQ, WR_OUT, ABORT_PRE, ABORT_MID };
+enum Kind { NORMAL, BAD, LENGTH, RD_ERR, WR_HARQ, WR_OUT, ABORT_PRE, ABORT_MID, RD_OLD, ABORT_CORE, ABORT_LATE };
 
 struct Job {
   int index = 0;
@@ -118,6 +121,11 @@ struct Job {
   int core_abort_cause = 0;
   bool abort_sent = false;
   int abort_hold = 0;
+  uint64_t abort_at = 0;
+  bool harq_written = false;
+  uint64_t harq_written_at = 0;
+  bool abort_failed = false;     // a job that failed a check is aborted, which changes nothing
+  bool abort_in_core = false;
   bool result_made = false;
   spb::Completion cpl;
   bool record_seen = false;
@@ -236,6 +244,9 @@ int main(int argc, char** argv) {
   options.aborts = int(tb::plusarg(argc, argv, "aborts", 0));
   options.procs = std::min(12, int(tb::plusarg(argc, argv, "procs", 4)));
   options.max_bits = int(tb::plusarg(argc, argv, "max_bits", 1024));
+  options.rd_old = int(tb::plusarg(argc, argv, "rd_old", 0));
+  options.late = int(tb::plusarg(argc, argv, "late", 0));
+  options.abort_failed = int(tb::plusarg(argc, argv, "abort_failed", 0));
   const std::string& mode = options.mode;
 
   // Slots 0-4 good (0-2 encodable), 5 good without pivots, 6 bad, 7 never committed
@@ -294,12 +305,16 @@ int main(int argc, char** argv) {
         if (j.slot == 5 && j.op == spb::OP_DECODE) j.slot = 6;
       } else if (tb::chance(rng, options.length)) {
         j.kind = LENGTH;
-      } else if (j.op == spb::OP_DECODE && tb::chance(rng, options.rd_err)) {
+      } else if (tb::chance(rng, options.rd_err)) {
         j.kind = RD_ERR;
       } else if (tb::chance(rng, options.wr_err)) {
         j.kind = j.op == spb::OP_DECODE && tb::chance(rng, 50) ? WR_HARQ : WR_OUT;
       } else if (tb::chance(rng, options.aborts)) {
         j.kind = j.op == spb::OP_DECODE && tb::chance(rng, 50) ? ABORT_MID : ABORT_PRE;
+      } else if (options.rd_old > 0 && j.op == spb::OP_DECODE && tb::chance(rng, options.rd_old)) {
+        j.kind = RD_OLD;
+      } else if (options.late > 0 && tb::chance(rng, options.late)) {
+        j.kind = tb::chance(rng, 50) ? ABORT_CORE : ABORT_LATE;
       }
       j.rv = int(rng() & 3);
       j.harq = tb::pick(rng, 0, options.procs - 1);
@@ -309,9 +324,19 @@ int main(int argc, char** argv) {
         j.harq = 12 + j.index % 4;
         j.new_data = true;
       }
+      if (j.kind == RD_OLD) j.new_data = false;
+      if (options.abort_failed > 0 && (j.kind == BAD || j.kind == LENGTH) && tb::chance(rng, options.abort_failed)) {
+        j.abort_failed = true;
+        j.abort_in_core = tb::chance(rng, 50);
+      }
       const spb::Profile& p = slots[j.slot].prof;
       j.length = spb::expected_length(p, j.op, j.rv);
-      if (j.kind == LENGTH) j.length = std::max(1, j.length + (tb::chance(rng, 50) ? 1 : -1) * tb::pick(rng, 1, 20));
+      // A length that cannot go down goes up, so that it always differs
+      if (j.kind == LENGTH) {
+        const bool up = tb::chance(rng, 50);
+        const int delta = tb::pick(rng, 1, 20);
+        j.length = up || j.length <= delta ? j.length + delta : j.length - delta;
+      }
       j.in_addr = kInRegion + uint64_t(j.index) * 0x2000 + (rng() % 16);
       j.out_addr = kOutRegion + uint64_t(j.index) * 0x1000;
       j.harq_addr = kHarqRegion + uint64_t(j.harq) * 0x2000;
@@ -386,12 +411,24 @@ int main(int argc, char** argv) {
   int cpl_error_records_before = 0;
   int others_done_while_stuck = 0;
   int last_stream_job = -1;
+  int late_job = -1;
+  int harq_read_errors = 0;
+  int harq_read_armed = 0;
+  int core_aborts_after_stream = 0;
+  int aborts_after_result = 0;
+  int aborts_in_write_back = 0;
+  int failed_aborts = 0;
   uint64_t quiet = 0;
   const int total = int(jobs.size());
   bool enabled = false;
 
-  // Completion records reach memory with an OKAY response
+  // Write-back responses belong to the last stream. Completion records reach
+  // memory with an OKAY response.
   mem.on_write = [&](uint64_t addr, int beats, bool err) {
+    if (addr >= kHarqRegion && addr < kHarqRegion + 16 * 0x2000 && last_stream_job >= 0) {
+      jobs[size_t(last_stream_job)].harq_written = true;
+      jobs[size_t(last_stream_job)].harq_written_at = bench.cycle();
+    }
     if (addr < kCqRegion || addr >= kCqRegion + 0x40000) return;
     const int r = int((addr - kCqRegion) >> 16);
     Ring& g = rings[r];
@@ -518,7 +555,8 @@ int main(int argc, char** argv) {
       if (it != by_seq.end()) {
         Job& j = jobs[size_t(it->second)];
         if (getenv("TBDBG")) std::printf("%llu core_job_valid seq %d job %d kind %d sent %d hold %d\n", (unsigned long long)now, s, j.index, int(j.kind), j.abort_sent, j.abort_hold);
-        if (j.kind == ABORT_PRE && (!j.abort_sent || j.abort_hold > 0)) {
+        const bool at_port = j.kind == ABORT_PRE || (j.abort_failed && !j.abort_in_core);
+        if (at_port && (!j.abort_sent || j.abort_hold > 0)) {
           job_hold = true;
           if (!j.abort_sent) {
             top.abort_valid = 1;
@@ -526,6 +564,7 @@ int main(int argc, char** argv) {
             top.abort_tag = uint16_t(j.tag);
             j.abort_sent = true;
             j.abort_hold = 12;
+            if (j.abort_failed) ++failed_aborts;
           } else {
             --j.abort_hold;
           }
@@ -557,10 +596,50 @@ int main(int argc, char** argv) {
     }
     top.core_llr_ready = !llr_hold && !tb::chance(rng, options.core_bp);
 
+    // Aborts after the result has left the core, and aborts that name no job, do nothing
+    if (late_job >= 0 && !top.abort_valid) {
+      Job& j = jobs[size_t(late_job)];
+      top.abort_valid = 1;
+      top.abort_ring = uint8_t(j.ring);
+      top.abort_tag = uint16_t(j.tag);
+      j.abort_sent = true;
+      late_job = -1;
+      ++aborts_after_result;
+    } else if (options.late > 0 && !top.abort_valid && tb::chance(rng, 1)) {
+      top.abort_valid = 1;
+      top.abort_ring = uint8_t(rng() % kRings);
+      top.abort_tag = 0xFFFF;
+    }
+
     // Results in order
     if (!res_presenting && !out_phase && next_result < core_order.size()) {
       Job& j = jobs[size_t(core_order[next_result])];
-      const bool ready = !j.rec.copy_ok || j.stream_done;
+      bool ready = !j.rec.copy_ok || j.stream_done;
+      // A failed job aborted in the core holds its result for a while after the abort
+      if (j.abort_failed && j.abort_in_core) {
+        if (!j.abort_sent && !top.abort_valid) {
+          top.abort_valid = 1;
+          top.abort_ring = uint8_t(j.ring);
+          top.abort_tag = uint16_t(j.tag);
+          j.abort_sent = true;
+          j.abort_at = now;
+          ++failed_aborts;
+        }
+        if (!j.abort_sent || now - j.abort_at < 12) ready = false;
+      }
+      // A job aborted in the core, after its stream, holds its result until the abort arrives
+      if (j.kind == ABORT_CORE && ready && !j.core_aborted) {
+        ready = false;
+        if (!j.abort_sent && !top.abort_valid) {
+          top.abort_valid = 1;
+          top.abort_ring = uint8_t(j.ring);
+          top.abort_tag = uint16_t(j.tag);
+          j.abort_sent = true;
+          j.abort_at = now;
+        }
+        if (j.abort_sent && now - j.abort_at > 50)
+          tb::fail(test_name, "no core abort for job " + std::to_string(j.index) + " aborted after its stream");
+      }
       if (ready && !tb::chance(rng, options.core_bp)) {
         // What the core reports
         spb::Completion c;
@@ -684,6 +763,14 @@ int main(int argc, char** argv) {
         // The previous stream has ended: its write-back is in memory
         if (last_stream_job >= 0) {
           const Job& pj = jobs[size_t(last_stream_job)];
+          // An old-buffer read error invalidates the buffer only once the write-back has begun
+          if (pj.kind == RD_OLD && pj.stream_aborted && pj.harq_written) procs[pj.harq].valid = false;
+          // An abort after the last LLR beat but before the write-back has its response still
+          // finds the job holding the lock
+          if (pj.kind == ABORT_CORE && pj.op == spb::OP_DECODE && pj.abort_sent && pj.abort_at <= pj.harq_written_at) {
+            procs[pj.harq].valid = false;
+            ++aborts_in_write_back;
+          }
           if (pj.op == spb::OP_DECODE && !pj.stream_aborted && pj.kind != WR_HARQ && pj.seen > 0) {
             const size_t n = pj.combined.size();
             for (size_t i = 0; i < ((n + 15) & ~size_t(15)); ++i) {
@@ -699,13 +786,18 @@ int main(int argc, char** argv) {
           combine(j);
           if (j.kind == ABORT_MID && j.combined.size() < 128) j.kind = NORMAL;
           if (j.kind == WR_HARQ) mem.rules.push_back({true, j.harq_addr, j.harq_addr + 0x2000, 1});
-          if (j.kind == RD_ERR) {
-            const uint64_t lo = j.length > 300 ? j.in_addr + 256 : j.in_addr;
-            mem.rules.push_back({false, lo, j.in_addr + uint64_t(j.length), 1});
+          if (j.kind == RD_OLD && (j.new_data || j.erased)) j.kind = NORMAL;
+          if (j.kind == RD_OLD) {
+            mem.rules.push_back({false, j.harq_addr, j.harq_addr + 0x2000, 1});
+            ++harq_read_armed;
           }
         }
+        if (j.kind == RD_ERR) {
+          const uint64_t lo = j.length > 300 ? j.in_addr + 256 : j.in_addr;
+          mem.rules.push_back({false, lo, j.in_addr + uint64_t(j.length), 1});
+        }
         if (j.kind == WR_OUT) mem.rules.push_back({true, j.out_addr, j.out_addr + 0x1000, 1});
-        if (j.kind == RD_ERR || j.kind == WR_HARQ || j.kind == WR_OUT) ++expected_data_errors;
+        if (j.kind == RD_ERR || j.kind == RD_OLD || j.kind == WR_HARQ || j.kind == WR_OUT) ++expected_data_errors;
       }
       core_order.push_back(j.index);
       quiet = 0;
@@ -716,10 +808,11 @@ int main(int argc, char** argv) {
       auto it = by_seq.find(int(top.core_abort_seq));
       if (it == by_seq.end()) tb::fail(test_name, "core abort of an unknown job");
       Job& j = jobs[size_t(it->second)];
-      if (j.kind != ABORT_MID) tb::fail(test_name, "core abort of job " + std::to_string(j.index));
+      if (j.kind != ABORT_MID && j.kind != ABORT_CORE) tb::fail(test_name, "core abort of job " + std::to_string(j.index));
       if (!j.in_core) tb::fail(test_name, "core abort before the job reached the core");
       if (j.core_aborted) tb::fail(test_name, "second core abort of one job");
       j.core_aborted = true;
+      if (j.kind == ABORT_CORE) ++core_aborts_after_stream;
     }
 
     // Stream into the core
@@ -733,7 +826,10 @@ int main(int argc, char** argv) {
           if (cause != spb::CAUSE_LENGTH || j.seen != 0) tb::fail(test_name, "length job without a lone LENGTH beat");
         } else if (j.kind == RD_ERR) {
           if (cause != spb::CAUSE_AXI_READ) tb::fail(test_name, "read error stream without AXI_READ");
-          procs[j.harq].unknown = true;
+          if (j.op == spb::OP_DECODE) procs[j.harq].unknown = true;
+        } else if (j.kind == RD_OLD) {
+          if (cause != spb::CAUSE_AXI_READ) tb::fail(test_name, "HARQ read error stream without AXI_READ");
+          ++harq_read_errors;
         } else if (j.kind == ABORT_PRE) {
           if (cause != spb::CAUSE_SW_ABORT || j.seen != 0) tb::fail(test_name, "aborted job without a lone SW_ABORT beat");
         } else if (j.kind == ABORT_MID) {
@@ -747,11 +843,13 @@ int main(int argc, char** argv) {
         j.stream_done = true;
         j.stream_aborted = true;
       } else {
-        if (j.kind == LENGTH || j.kind == ABORT_PRE) tb::fail(test_name, "data beat of a failed job");
+        if (j.kind == LENGTH || j.kind == ABORT_PRE)
+          tb::fail(test_name, "data beat of failed job " + std::to_string(j.index) + " seq " + std::to_string(j.seq) +
+                                  " kind " + std::to_string(int(j.kind)) + " op " + std::to_string(j.op));
         if (j.op == spb::OP_DECODE) {
           for (int b = 0; b < 8; ++b) {
             const size_t at = j.seen + size_t(b);
-            if (at >= j.combined.size() || j.kind == RD_ERR || j.kind == ABORT_PRE) break;
+            if (at >= j.combined.size() || j.kind == RD_ERR || j.kind == RD_OLD || j.kind == ABORT_PRE) break;
             if (int8_t(top.core_llr_data >> (8 * b)) != j.combined[at])
               tb::fail(test_name, "job " + std::to_string(j.index) + " LLR " + std::to_string(at));
           }
@@ -772,7 +870,7 @@ int main(int argc, char** argv) {
                                   std::to_string(j.seen) + " of " + std::to_string(total_bytes));
         if (last) {
           j.stream_done = true;
-          if (j.kind == ABORT_PRE || j.kind == ABORT_MID || j.kind == RD_ERR)
+          if (j.kind == ABORT_PRE || j.kind == ABORT_MID || j.kind == RD_ERR || j.kind == RD_OLD)
             tb::fail(test_name, "aborted stream ran to its end");
           if (j.op == spb::OP_DECODE) {
             Proc& p = procs[j.harq];
@@ -794,6 +892,8 @@ int main(int argc, char** argv) {
     // Result and output beats
     if (top.core_res_valid && top.core_res_ready) {
       res_presenting = false;
+      Job& rj = jobs[size_t(core_order[next_result - 1])];
+      if (rj.kind == ABORT_LATE) late_job = rj.index;
       if (!res_beats.empty()) {
         out_phase = true;
         out_beat = 0;
@@ -893,6 +993,13 @@ int main(int argc, char** argv) {
   if (data_errors > expected_data_errors || (expected_data_errors > 0) != (data_errors > 0))
     tb::fail(test_name, "DATA_ERROR events " + std::to_string(data_errors) + ", expected up to " +
                             std::to_string(expected_data_errors));
+  if (harq_read_errors != harq_read_armed)
+    tb::fail(test_name, std::to_string(harq_read_armed) + " HARQ read errors injected, " +
+                            std::to_string(harq_read_errors) + " streams ended with AXI_READ");
+  if (options.rd_old >= 30 && harq_read_errors == 0) tb::fail(test_name, "no HARQ read error was injected");
+  if (options.abort_failed > 0 && failed_aborts == 0) tb::fail(test_name, "no abort of a job that failed a check");
+  if (options.late > 0 && (core_aborts_after_stream == 0 || aborts_after_result == 0))
+    tb::fail(test_name, "no abort after a stream or after a result");
   if (mode == "descerr" && desc_errors != 1) tb::fail(test_name, "descriptor error not reported once");
   if (mode == "cplerr" && (cpl_errors != 1 || !cpl_error_cleared)) tb::fail(test_name, "completion write error not seen");
   if (mode == "full" && held_max[full_ring] != kRingJobs) tb::fail(test_name, "full ring did not reach 16 held jobs");
@@ -927,9 +1034,11 @@ int main(int argc, char** argv) {
   top.rbus_valid = 0;
 
   std::printf("%d jobs, %d records, fetches per ring held at most %d/%d/%d/%d, %d data errors, "
+              "%d HARQ read errors, %d aborts after the stream (%d before its write-back ended), %d after the result, "
+              "%d aborts of failed jobs, "
               "%d reads outstanding at most, %llu cycles\n",
-              total, records, held_max[0], held_max[1], held_max[2], held_max[3], data_errors, mem.max_reads_seen,
-              (unsigned long long)bench.cycle());
+              total, records, held_max[0], held_max[1], held_max[2], held_max[3], data_errors, harq_read_errors,
+              core_aborts_after_stream, aborts_in_write_back, aborts_after_result, failed_aborts, mem.max_reads_seen, (unsigned long long)bench.cycle());
   std::printf("PASS %s\n", test_name.c_str());
   return 0;
 }
