@@ -55,4 +55,16 @@ module spb_burst_buf_checker
   a_rd_hold: assert property (@(posedge clk) disable iff (!rst_n)
     rd_valid && !rd_ready |=> rd_valid && $stable(rd_data));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_full: cover property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && !wr_ready);
+
+  c_drop: cover property (@(posedge clk) disable iff (!rst_n)
+    wr_drop);
+
+  c_rd_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    rd_valid && !rd_ready);
+
 endmodule

@@ -79,4 +79,19 @@ module spb_decision_checker
   a_out_buffer: assert property (@(posedge clk) disable iff (!rst_n)
     out_count_q <= 2'd2);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_in_nm8: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && in_cfg.nm == NM_W'(8));
+
+  c_in_nm32: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && in_cfg.nm == NM_W'(32));
+
+  c_in_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !in_ready);
+
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready);
+
 endmodule

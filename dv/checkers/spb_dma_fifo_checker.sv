@@ -19,4 +19,10 @@ module spb_dma_fifo_checker #(
   a_no_underflow: assert property (@(posedge clk) disable iff (!rst_n)
     pop |-> count != '0);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_full: cover property (@(posedge clk) disable iff (!rst_n)
+    int'(count) == DEPTH);
+
 endmodule

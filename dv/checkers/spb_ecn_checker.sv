@@ -171,4 +171,25 @@ module spb_ecn_checker
     out_valid |-> out_msg.entry[0].cost == '0)
     else $error("ecn output entry 0 not at cost 0");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_in_gf64: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && !in_cfg.gf256);
+
+  c_in_gf256: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && in_cfg.gf256);
+
+  c_in_nm8: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && in_cfg.nm == NM_W'(8));
+
+  c_in_nm32: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && in_cfg.nm == NM_W'(32));
+
+  c_in_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !in_ready);
+
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready);
+
 endmodule

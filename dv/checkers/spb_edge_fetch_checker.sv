@@ -54,4 +54,13 @@ module spb_edge_fetch_checker
   a_first_iteration: assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && out_edge.iter == '0 && out_edge.sib_count != '0 |-> out_edge.sib[0] < out_edge.edge_id);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready);
+
+  c_flush_busy: cover property (@(posedge clk) disable iff (!rst_n)
+    flush && !idle);
+
 endmodule

@@ -231,4 +231,19 @@ module spb_encoder_checker
   c_refused: cover property (@(posedge clk) disable iff (!rst_n)
     done_valid && done_ready && done_cpl.status == ST_BAD_PROFILE);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_info_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    info_valid && !info_ready);
+
+  c_cw_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    cw_valid && !cw_ready);
+
+  c_edge_table_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    et_req_valid && !et_req_ready);
+
+  c_done_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    done_valid && !done_ready);
+
 endmodule

@@ -209,4 +209,16 @@ module spb_fb_unit_checker
     out_load |-> tag_count_q != '0)
     else $error("fb tag queue underflow");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_in_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !in_ready);
+
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready);
+
+  c_rows_full: cover property (@(posedge clk) disable iff (!rst_n)
+    int'(row_count_q) == ROWS);
+
 endmodule

@@ -88,4 +88,19 @@ module spb_gf_perm_checker
   a_out_costs: assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && head_known_q |-> costs_kept);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_in_gf64: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && !in_gf256);
+
+  c_in_gf256: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && in_gf256);
+
+  c_in_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !in_ready);
+
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready);
+
 endmodule

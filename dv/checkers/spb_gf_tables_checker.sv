@@ -118,4 +118,19 @@ module spb_gf_tables_checker
   a_rsp_zero: assert property (@(posedge clk) disable iff (!rst_n)
     lookup_rsp_valid && lookup_rsp_sym == '0 |-> lookup_rsp_inv == '0);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_build_gf64: cover property (@(posedge clk) disable iff (!rst_n)
+    build_valid && build_ready && !build_gf256);
+
+  c_build_gf256: cover property (@(posedge clk) disable iff (!rst_n)
+    build_valid && build_ready && build_gf256);
+
+  c_not_primitive: cover property (@(posedge clk) disable iff (!rst_n)
+    tables_valid && !tables_primitive);
+
+  c_lookup_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    lookup_rsp_valid && !lookup_rsp_ready);
+
 endmodule

@@ -45,4 +45,13 @@ module spb_harq_ctl_checker
   a_reset_free: assert property (@(posedge clk)
     !rst_n && reset_held_q |-> locked == '0);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_lock_grant: cover property (@(posedge clk) disable iff (!rst_n)
+    lock_grant);
+
+  c_write_back: cover property (@(posedge clk) disable iff (!rst_n)
+    wb_begin);
+
 endmodule

@@ -70,4 +70,62 @@ module spb_inline_io_checker
   a_packet_of_job: assert property (@(posedge clk) disable iff (!rst_n)
     completed_inc |-> in_flight_q != '0 || accepted_inc);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // Output header beat
+  logic         out_first_q;
+  logic         out_header_beat;
+  spb_out_hdr_t out_header;
+
+  assign out_header_beat = axis_out_tvalid && axis_out_tready && out_first_q;
+  assign out_header      = spb_out_hdr_t'(axis_out_tdata[$bits(spb_out_hdr_t)-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_first_q <= 1'b1;
+    end else if (axis_out_tvalid && axis_out_tready) begin
+      out_first_q <= axis_out_tlast;
+    end
+  end
+
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    axis_out_tvalid && !axis_out_tready);
+
+  c_job_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    core_job_valid && !core_job_ready);
+
+  c_llr_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    core_llr_valid && !core_llr_ready);
+
+  c_llr_abort: cover property (@(posedge clk) disable iff (!rst_n)
+    core_llr_valid && core_llr_ready && core_llr_abort);
+
+  c_out_converged: cover property (@(posedge clk) disable iff (!rst_n)
+    out_header_beat && out_header.status == ST_CONVERGED);
+
+  c_out_failed: cover property (@(posedge clk) disable iff (!rst_n)
+    out_header_beat && out_header.status == ST_FAILED);
+
+  c_out_aborted: cover property (@(posedge clk) disable iff (!rst_n)
+    out_header_beat && out_header.status == ST_ABORTED);
+
+  c_out_bad_profile: cover property (@(posedge clk) disable iff (!rst_n)
+    out_header_beat && out_header.status == ST_BAD_PROFILE);
+
+  c_cause_profile_bad: cover property (@(posedge clk) disable iff (!rst_n)
+    out_header_beat && out_header.cause == CAUSE_PROFILE_BAD);
+
+  c_cause_not_committed: cover property (@(posedge clk) disable iff (!rst_n)
+    out_header_beat && out_header.cause == CAUSE_NOT_COMMITTED);
+
+  c_cause_length: cover property (@(posedge clk) disable iff (!rst_n)
+    out_header_beat && out_header.cause == CAUSE_LENGTH);
+
+  c_cause_sw_abort: cover property (@(posedge clk) disable iff (!rst_n)
+    out_header_beat && out_header.cause == CAUSE_SW_ABORT);
+
+  c_harq_erased: cover property (@(posedge clk) disable iff (!rst_n)
+    out_header_beat && out_header.harq_erased);
+
 endmodule

@@ -137,4 +137,40 @@ module spb_job_router_checker
   c_encode_aborted: cover property (@(posedge clk) disable iff (!rst_n)
     core_res_valid && core_res_ready && core_res_job.op == OP_ENCODE && core_res_status == ST_ABORTED);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_res_converged: cover property (@(posedge clk) disable iff (!rst_n)
+    core_res_valid && core_res_ready && core_res_status == ST_CONVERGED);
+
+  c_res_failed: cover property (@(posedge clk) disable iff (!rst_n)
+    core_res_valid && core_res_ready && core_res_status == ST_FAILED);
+
+  c_res_aborted: cover property (@(posedge clk) disable iff (!rst_n)
+    core_res_valid && core_res_ready && core_res_status == ST_ABORTED);
+
+  c_res_bad_profile: cover property (@(posedge clk) disable iff (!rst_n)
+    core_res_valid && core_res_ready && core_res_status == ST_BAD_PROFILE);
+
+  c_encode_done: cover property (@(posedge clk) disable iff (!rst_n)
+    core_res_valid && core_res_ready && core_res_job.op == OP_ENCODE && core_res_status == ST_CONVERGED);
+
+  c_abort: cover property (@(posedge clk) disable iff (!rst_n)
+    core_abort_valid);
+
+  c_job_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    core_job_valid && !core_job_ready);
+
+  c_llr_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    core_llr_valid && !core_llr_ready);
+
+  c_res_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    core_res_valid && !core_res_ready);
+
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    core_out_valid && !core_out_ready);
+
+  c_info_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    enc_info_valid && !enc_info_ready);
+
 endmodule

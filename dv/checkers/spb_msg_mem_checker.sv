@@ -82,4 +82,16 @@ module spb_msg_mem_checker
         wr_req_valid[w] && $stable(wr_req_addr[w]) && $stable(wr_req_data[w]) && $stable(wr_req_user[w]));
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_rd_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    |(rd_req_valid & ~rd_req_ready));
+
+  c_rsp_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    |(rd_rsp_valid & ~rd_rsp_ready));
+
+  c_wr_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    |(wr_req_valid & ~wr_req_ready));
+
 endmodule

@@ -62,4 +62,16 @@ module spb_offload_io_checker
   a_record_of_job: assert property (@(posedge clk) disable iff (!rst_n)
     completed_inc |-> in_flight_q != '0 || accepted_inc);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_job_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    core_job_valid && !core_job_ready);
+
+  c_llr_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    core_llr_valid && !core_llr_ready);
+
+  c_llr_abort: cover property (@(posedge clk) disable iff (!rst_n)
+    core_llr_valid && core_llr_ready && core_llr_abort);
+
 endmodule

@@ -250,4 +250,19 @@ module spb_profile_mgr_checker
   fv_val_addr: assert property (@(posedge clk)
     !rst_n || !val_ram_req || val_ram_addr < ETAB_AW'(unsigned'(ETAB_DEPTH)));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_acc_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    acc_valid && !acc_ready);
+
+  c_copy_bad: cover property (@(posedge clk) disable iff (!rst_n)
+    copy_state_q[acc_copy] == SHADOW_BAD);
+
+  c_copy_shared: cover property (@(posedge clk) disable iff (!rst_n)
+    acc_valid && acc_ready && copy_count_q[acc_copy] != '0);
+
+  c_edge_table_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    |(et_req_valid & ~et_req_ready));
+
 endmodule

@@ -142,4 +142,37 @@ module spb_rate_rec_checker
   a_done_after_data: assert property (@(posedge clk) disable iff (!rst_n)
     done_valid |-> reported_q < finished_q);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_job_new_data: cover property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_ready && job_new_data);
+
+  c_job_combine: cover property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_ready && !job_new_data && !job_erase);
+
+  c_job_erased: cover property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_ready && !job_new_data && job_erase);
+
+  c_old_read: cover property (@(posedge clk) disable iff (!rst_n)
+    old_valid && old_ready);
+
+  c_job_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready);
+
+  c_tx_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    tx_valid && !tx_ready);
+
+  c_old_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    old_valid && !old_ready);
+
+  c_llr_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    llr_valid && !llr_ready);
+
+  c_wb_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    wb_valid && !wb_ready);
+
+  c_length_error: cover property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_ready && done_length_error);
+
 endmodule

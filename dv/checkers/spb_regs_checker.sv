@@ -99,4 +99,34 @@ module spb_regs_checker
 
   fv_one_target: assert property (@(posedge clk) !(prof_rbus_req.valid && ring_rbus_req.valid));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_irq_completion: cover property (@(posedge clk) disable iff (!rst_n)
+    $rose(irq_status_q[IRQ_COMPLETION]));
+
+  c_irq_shadow_free: cover property (@(posedge clk) disable iff (!rst_n)
+    $rose(irq_status_q[IRQ_SHADOW_FREE]));
+
+  c_irq_validate_done: cover property (@(posedge clk) disable iff (!rst_n)
+    $rose(irq_status_q[IRQ_VALIDATE_DONE]));
+
+  c_irq_desc_error: cover property (@(posedge clk) disable iff (!rst_n)
+    $rose(irq_status_q[IRQ_DESC_ERROR]));
+
+  c_irq_cpl_error: cover property (@(posedge clk) disable iff (!rst_n)
+    $rose(irq_status_q[IRQ_CPL_ERROR]));
+
+  c_irq_burst_error: cover property (@(posedge clk) disable iff (!rst_n)
+    $rose(irq_status_q[IRQ_BURST_ERROR]));
+
+  c_irq_data_error: cover property (@(posedge clk) disable iff (!rst_n)
+    $rose(irq_status_q[IRQ_DATA_ERROR]));
+
+  c_slave_error: cover property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && apb_pready && apb_pslverr);
+
+  c_wait_state: cover property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && !apb_pready);
+
 endmodule

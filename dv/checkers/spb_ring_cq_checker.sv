@@ -79,4 +79,22 @@ module spb_ring_cq_checker
   a_start_running: assert property (@(posedge clk) disable iff (!rst_n)
     rec_start |-> !cq_stopped[rec_pick]);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic any_full;
+
+  always_comb begin
+    any_full = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (int'(count_q[r]) == DEPTH) any_full = 1'b1;
+    end
+  end
+
+  c_queue_full: cover property (@(posedge clk) disable iff (!rst_n)
+    any_full);
+
+  c_ring_stopped: cover property (@(posedge clk) disable iff (!rst_n)
+    |cq_stopped);
+
 endmodule

@@ -95,4 +95,49 @@ module spb_ring_cq_order_checker
     else $error("ring %0d record tag %0h seq %0d is not its oldest completed job (tag %0h seq %0d)",
                 rec_ring, record.tag, record.seq, oldest.tag, oldest.seq);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_cpl_converged: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.status == ST_CONVERGED);
+
+  c_cpl_failed: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.status == ST_FAILED);
+
+  c_cpl_aborted: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.status == ST_ABORTED);
+
+  c_cpl_bad_profile: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.status == ST_BAD_PROFILE);
+
+  c_cause_profile_bad: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.cause == CAUSE_PROFILE_BAD);
+
+  c_cause_not_committed: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.cause == CAUSE_NOT_COMMITTED);
+
+  c_cause_length: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.cause == CAUSE_LENGTH);
+
+  c_cause_sw_abort: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.cause == CAUSE_SW_ABORT);
+
+  c_cause_axi_read: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.cause == CAUSE_AXI_READ);
+
+  c_cause_axi_write: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.cause == CAUSE_AXI_WRITE);
+
+  c_cause_not_encodable: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.cause == CAUSE_NOT_ENCODABLE);
+
+  c_harq_erased: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl.harq_erased);
+
+  c_record_error: cover property (@(posedge clk) disable iff (!rst_n)
+    rec_err);
+
+  c_record_wait: cover property (@(posedge clk) disable iff (!rst_n)
+    waiting);
+
 endmodule

@@ -133,4 +133,28 @@ module spb_sym_former_checker
     done_valid |-> open_q[done_frame] && sent_q[done_frame] == cfg_n_q[done_frame]
                    && inv_next_q[done_frame] == done_top + SYM_W'(1'b1));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_frame_gf64: cover property (@(posedge clk) disable iff (!rst_n)
+    frame_valid && frame_ready && !frame_gf256);
+
+  c_frame_gf256: cover property (@(posedge clk) disable iff (!rst_n)
+    frame_valid && frame_ready && frame_gf256);
+
+  c_frame_nm8: cover property (@(posedge clk) disable iff (!rst_n)
+    frame_valid && frame_ready && frame_nm == NM_W'(8));
+
+  c_frame_nm32: cover property (@(posedge clk) disable iff (!rst_n)
+    frame_valid && frame_ready && frame_nm == NM_W'(32));
+
+  c_llr_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    llr_valid && !llr_ready);
+
+  c_msg_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    msg_valid && !msg_ready);
+
+  c_done_abort: cover property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_ready && done_abort);
+
 endmodule

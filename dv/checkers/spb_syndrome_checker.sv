@@ -76,4 +76,22 @@ module spb_syndrome_checker
     out_valid |-> head_known_q && out_frame == head_q.frame && out_layer == head_q.layer
                   && out_iter == head_q.iter && out_lane == head_q.lane);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_in_gf64: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && !in_gf256);
+
+  c_in_gf256: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && in_gf256);
+
+  c_layer_satisfied: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && out_ready && out_satisfied);
+
+  c_layer_unsatisfied: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && out_ready && !out_satisfied);
+
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready);
+
 endmodule

@@ -94,4 +94,16 @@ module spb_vn_checker
   a_cells_sorted: assert property (@(posedge clk) disable iff (!rst_n)
     cells_ok);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_in_nm8: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && in_cfg.nm == NM_W'(8));
+
+  c_in_nm32: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_ready && in_cfg.nm == NM_W'(32));
+
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready);
+
 endmodule

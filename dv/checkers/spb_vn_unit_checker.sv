@@ -102,4 +102,16 @@ module spb_vn_unit_checker
       engine_out_valid[s] && !engine_out_final[s] |-> chain_busy_q[s]);
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_in_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !in_ready);
+
+  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready);
+
+  c_order_full: cover property (@(posedge clk) disable iff (!rst_n)
+    order_push && !order_push_ready);
+
 endmodule
