@@ -150,7 +150,9 @@ void AxiMem::drive() {
   t.axi_wready = !bench_.chance(traffic.ready_stall);
 
   // Read data; a presented beat stays until it is taken
-  if (!r_valid_ && !reads_.empty() && !hold_reads_ && reads_.front().ready_at <= now &&
+  const bool gated = !reads_.empty() && read_gate &&
+                     read_gate(reads_.front().addr, reads_.front().addr + uint64_t(reads_.front().beats) * kAxiBeatBytes);
+  if (!r_valid_ && !reads_.empty() && !hold_reads_ && !gated && reads_.front().ready_at <= now &&
       !bench_.chance(traffic.valid_gap)) {
     const Burst& b = reads_.front();
     const uint64_t beat_addr = b.addr + uint64_t(b.done) * kAxiBeatBytes;

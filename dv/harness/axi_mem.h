@@ -63,6 +63,8 @@ class AxiMem : public Agent {
   int max_latency = 12;
   void hold_reads(bool hold) { hold_reads_ = hold; }
   void hold_writes(bool hold) { hold_writes_ = hold; }
+  // Read data of a burst on [lo, hi) waits while the gate returns true
+  std::function<bool(uint64_t lo, uint64_t hi)> read_gate;
 
   // Write bursts accepted on AW whose response has not been handshaken
   bool writes_pending(uint64_t lo, uint64_t hi) const;

@@ -321,7 +321,10 @@ void Env::on_record_aw(uint64_t addr, int beats) {
     const bool data = e->cpl.status == spb::ST_CONVERGED || e->cpl.status == spb::ST_FAILED;
     if (mem.writes_pending(e->out_addr, e->out_addr + kOutBufferBytes))
       fail("ring %d tag 0x%04x: record written before the output writes have their responses", r, e->cpl.tag);
-    if (mem.writes_pending(e->harq_addr, e->harq_addr + kHarqBufferBytes))
+    // A later job on the same process may be writing the buffer by now. An
+    // encode job has no HARQ buffer of its own, so it is left out.
+    if (e->job.op == spb::OP_DECODE && !sb.later_job_on_harq(*e) &&
+        mem.writes_pending(e->harq_addr, e->harq_addr + kHarqBufferBytes))
       fail("ring %d tag 0x%04x: record written before the HARQ writes have their responses", r, e->cpl.tag);
     if (data) {
       const std::vector<uint8_t> want_out = spb::pad_to_beats(e->cpl.out);
@@ -378,7 +381,7 @@ void Env::on_record_done(uint64_t addr, int beats, int resp) {
 void Env::service_rings() {
   for (int r = 0; r < kRings; ++r) {
     Ring& g = ring[r];
-    if (g.enabled && g.cq_head != g.cq_next) {
+    if (g.enabled && g.consume && g.cq_head != g.cq_next) {
       const uint32_t next = g.cq_next;
       apb.wr(reg::ring(r, SPB_RING_CQ_HEAD), next);
       g.cq_head = next;

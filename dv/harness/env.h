@@ -32,6 +32,7 @@ struct Ring {
   uint32_t cq_aw = 0;        // next record whose address the design sends
   int phase = 1;
   int priority = 0;
+  bool consume = true;       // software moves CQ_HEAD on
   uint32_t sq_size() const { return 1u << sq_log2; }
   uint32_t cq_size() const { return 1u << cq_log2; }
 };

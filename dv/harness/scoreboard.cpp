@@ -32,6 +32,12 @@ Expected& Scoreboard::accept(const spb::Job& job, const spb::CopyView& copy, int
   return queue_[queue].back();
 }
 
+Expected* Scoreboard::find(int queue, int tag) {
+  for (Expected& e : queue_[queue])
+    if (e.job.tag == tag) return &e;
+  return nullptr;
+}
+
 bool Scoreboard::later_job_on_harq(const Expected& e) const {
   if (e.job.op != spb::OP_DECODE) return false;
   for (const auto& q : queue_)
@@ -58,6 +64,7 @@ void Scoreboard::reset() {
   for (auto& h : harq) h = spb::HarqProc();
   accepted_ = 0;
   completed_ = 0;
+  done_log.clear();
 }
 
 // -----------------------------------------------------------------------------
@@ -82,6 +89,7 @@ const Expected& Scoreboard::check_packet(const std::vector<uint64_t>& packet, ui
            describe(e.cpl).c_str());
 
   done_ = e;
+  done_log.push_back({0, e.cpl.tag, e.seq});
   queue_[0].pop_front();
   ++completed_;
   ++by_status[done_.cpl.status & 3];
@@ -100,11 +108,12 @@ const Expected& Scoreboard::check_record(int ring, const std::array<uint32_t, 4>
   const Expected& e = queue_[ring].front();
   const auto want = spb::completion_record(e.cpl, e.seq, phase);
   for (int w = 0; w < 4; ++w)
-    if (words[w] != want[w])
+    if (words[w] != want[w] && (exact_seq || w != 2))
       fail("cycle %llu: ring %d record word %d is 0x%08x, expected 0x%08x (%s seq %d phase %d)",
            (unsigned long long)cycle, ring, w, words[w], want[w], describe(e.cpl).c_str(), e.seq, phase);
 
   done_ = e;
+  done_log.push_back({ring, e.cpl.tag, int(words[2] & 0xFFFF)});
   queue_[ring].pop_front();
   ++completed_;
   ++by_status[done_.cpl.status & 3];

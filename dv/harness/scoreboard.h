@@ -49,6 +49,7 @@ class Scoreboard {
   const Expected* at(int queue, size_t index) const {
     return index < queue_[queue].size() ? &queue_[queue][index] : nullptr;
   }
+  Expected* find(int queue, int tag);
   bool later_job_on_harq(const Expected& e) const;
   bool empty() const;
   size_t outstanding() const;
@@ -61,6 +62,16 @@ class Scoreboard {
   // Outcome tally
   std::array<int, 4> by_status{};
   int harq_erased = 0;
+
+  // Jobs of several rings are accepted in arbitration order, which tests
+  // check from the log, so the sequence number is then left out of the record
+  bool exact_seq = true;
+  struct Done {
+    int queue = 0;
+    int tag = 0;
+    int seq = 0;
+  };
+  std::vector<Done> done_log;
 
   void reset();
   spb::HarqProc harq[kHarq];
