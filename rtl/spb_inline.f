@@ -9,6 +9,7 @@ rtl/spb_prof_etab.sv
 rtl/spb_prof_scan.sv
 rtl/spb_prof_validate.sv
 rtl/spb_profile_mgr.sv
+rtl/spb_ctrl.sv
 rtl/spb_burst_buf.sv
 rtl/spb_burst_fe.sv
 rtl/spb_harq_ctl.sv

@@ -10,6 +10,7 @@ rtl/spb_prof_etab.sv
 rtl/spb_prof_scan.sv
 rtl/spb_prof_validate.sv
 rtl/spb_profile_mgr.sv
+rtl/spb_ctrl.sv
 rtl/spb_dma_rd_chan.sv
 rtl/spb_dma_wr_chan.sv
 rtl/spb_dma.sv

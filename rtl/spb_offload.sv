@@ -89,8 +89,6 @@ module spb_offload
   // ---------------------------------------------------------------------------
   logic                                   ctrl_enable;
   logic [IRQ_W-1:0]                       irq_evt;
-  logic [NUM_SLOTS-1:0]                   shadow_free_evt;
-  logic [NUM_SLOTS-1:0]                   validate_done_evt;
   logic                                   regs_abort_valid;
   logic [RING_W-1:0]                      regs_abort_ring;
   logic [TAG_W-1:0]                       regs_abort_tag;
@@ -98,11 +96,6 @@ module spb_offload
   logic                                   completed_inc;
   logic                                   error_info_valid;
   logic [4:0]                             error_info;
-  logic [7:0]                             jobs_in_flight;
-  logic                                   core_idle;
-  logic                                   prof_idle;
-  spb_rbus_req_t                          prof_rbus_req;
-  spb_rbus_rsp_t                          prof_rbus_rsp;
   spb_rbus_req_t                          ring_rbus_req;
   spb_rbus_rsp_t                          ring_rbus_rsp;
 
@@ -126,67 +119,51 @@ module spb_offload
   logic [NUM_ETAB_PORTS-1:0]              et_rsp_valid;
   spb_etab_word_t [NUM_ETAB_PORTS-1:0]    et_rsp_data;
 
-  spb_regs #(
+  spb_ctrl #(
     .HAS_RINGS (HAS_RINGS)
-  ) u_regs (
-    .clk               (clk),
-    .rst_n             (rst_sync_n),
-    .apb_psel          (apb_psel),
-    .apb_penable       (apb_penable),
-    .apb_pwrite        (apb_pwrite),
-    .apb_paddr         (apb_paddr),
-    .apb_pwdata        (apb_pwdata),
-    .apb_pstrb         (apb_pstrb),
-    .apb_pprot         (apb_pprot),
-    .apb_pready        (apb_pready),
-    .apb_prdata        (apb_prdata),
-    .apb_pslverr       (apb_pslverr),
-    .ctrl_enable       (ctrl_enable),
-    .status_in_flight  (jobs_in_flight),
-    .status_idle       (core_idle && prof_idle),
-    .irq_evt           (irq_evt),
-    .shadow_free_evt   (shadow_free_evt),
-    .validate_done_evt (validate_done_evt),
-    .irq               (irq),
-    .abort_valid       (regs_abort_valid),
-    .abort_ring        (regs_abort_ring),
-    .abort_tag         (regs_abort_tag),
-    .accepted_inc      (accepted_inc),
-    .completed_inc     (completed_inc),
-    .error_info_valid  (error_info_valid),
-    .error_info        (error_info),
-    .prof_rbus_req     (prof_rbus_req),
-    .prof_rbus_rsp     (prof_rbus_rsp),
-    .ring_rbus_req     (ring_rbus_req),
-    .ring_rbus_rsp     (ring_rbus_rsp)
-  );
-
-  spb_profile_mgr u_profile_mgr (
-    .clk               (clk),
-    .rst_n             (rst_sync_n),
-    .rbus_req          (prof_rbus_req),
-    .rbus_rsp          (prof_rbus_rsp),
-    .acc_valid         (acc_valid),
-    .acc_ready         (acc_ready),
-    .acc_slot          (acc_slot),
-    .acc_op            (acc_op),
-    .acc_copy          (acc_copy),
-    .acc_gen           (acc_gen),
-    .acc_hdr           (acc_hdr),
-    .acc_derived       (acc_derived),
-    .acc_ok            (acc_ok),
-    .acc_cause         (acc_cause),
-    .rel_valid         (rel_valid),
-    .rel_copy          (rel_copy),
-    .et_req_valid      (et_req_valid),
-    .et_req_ready      (et_req_ready),
-    .et_req_copy       (et_req_copy),
-    .et_req_addr       (et_req_addr),
-    .et_rsp_valid      (et_rsp_valid),
-    .et_rsp_data       (et_rsp_data),
-    .shadow_free_evt   (shadow_free_evt),
-    .validate_done_evt (validate_done_evt),
-    .idle              (prof_idle)
+  ) u_ctrl (
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .apb_psel         (apb_psel),
+    .apb_penable      (apb_penable),
+    .apb_pwrite       (apb_pwrite),
+    .apb_paddr        (apb_paddr),
+    .apb_pwdata       (apb_pwdata),
+    .apb_pstrb        (apb_pstrb),
+    .apb_pprot        (apb_pprot),
+    .apb_pready       (apb_pready),
+    .apb_prdata       (apb_prdata),
+    .apb_pslverr      (apb_pslverr),
+    .irq              (irq),
+    .ctrl_enable      (ctrl_enable),
+    .irq_evt          (irq_evt),
+    .abort_valid      (regs_abort_valid),
+    .abort_ring       (regs_abort_ring),
+    .abort_tag        (regs_abort_tag),
+    .accepted_inc     (accepted_inc),
+    .completed_inc    (completed_inc),
+    .error_info_valid (error_info_valid),
+    .error_info       (error_info),
+    .ring_rbus_req    (ring_rbus_req),
+    .ring_rbus_rsp    (ring_rbus_rsp),
+    .acc_valid        (acc_valid),
+    .acc_ready        (acc_ready),
+    .acc_slot         (acc_slot),
+    .acc_op           (acc_op),
+    .acc_copy         (acc_copy),
+    .acc_gen          (acc_gen),
+    .acc_hdr          (acc_hdr),
+    .acc_derived      (acc_derived),
+    .acc_ok           (acc_ok),
+    .acc_cause        (acc_cause),
+    .rel_valid        (rel_valid),
+    .rel_copy         (rel_copy),
+    .et_req_valid     (et_req_valid),
+    .et_req_ready     (et_req_ready),
+    .et_req_copy      (et_req_copy),
+    .et_req_addr      (et_req_addr),
+    .et_rsp_valid     (et_rsp_valid),
+    .et_rsp_data      (et_rsp_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -485,21 +462,5 @@ module spb_offload
     .done_ready   (enc_done_ready),
     .done_cpl     (enc_done_cpl)
   );
-
-  // ---------------------------------------------------------------------------
-  // Jobs in flight
-  // ---------------------------------------------------------------------------
-  logic [7:0] jobs_in_flight_q;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      jobs_in_flight_q <= '0;
-    end else if (accepted_inc != completed_inc) begin
-      jobs_in_flight_q <= accepted_inc ? jobs_in_flight_q + 8'd1 : jobs_in_flight_q - 8'd1;
-    end
-  end
-
-  assign jobs_in_flight = jobs_in_flight_q;
-  assign core_idle      = (jobs_in_flight_q == '0);
 
 endmodule

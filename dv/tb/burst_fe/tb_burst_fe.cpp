@@ -6,11 +6,14 @@
 
 #include "Vtb_burst_fe.h"
 #include "../common/spb_io_tb.h"
+#include "../common/spb_slots_tb.h"
 
 namespace {
 
 using tb::HdrImage;
 using tb::JobRec;
+using tb::Slot;
+using tb::slot_cause;
 
 std::string test_name;
 tb::Rng rng;
@@ -24,37 +27,7 @@ struct Options {
   int max_bits    = 4096;
 };
 
-// -----------------------------------------------------------------------------
-// Profile manager stand-in
-// -----------------------------------------------------------------------------
-struct Slot {
-  bool committed = false;
-  bool good = false;
-  int gen = 0;
-  int copy = 0;
-  spb::Profile prof;
-  HdrImage hdr;
-  uint32_t derived = 0;
-};
-
-Slot slots[8];
-
-void new_copy(int s, const Options& options) {
-  Slot& slot = slots[s];
-  slot.committed = true;
-  slot.gen = (slot.gen + 1) & 0xFF;
-  slot.copy = s * 2 + (slot.copy & 1 ? 0 : 1);
-  slot.good = true;
-  slot.prof = tb::random_shape(rng, options.max_bits);
-  slot.hdr = tb::pack_hdr(slot.prof, rng);
-  slot.derived = tb::pack_derived(slot.prof, tb::pick(rng, 1, 512));
-}
-
-int acc_cause(const Slot& slot) {
-  if (!slot.committed) return spb::CAUSE_NOT_COMMITTED;
-  if (!slot.good) return spb::CAUSE_PROFILE_BAD;
-  return spb::CAUSE_NONE;
-}
+Slot slots[tb::kSlots];
 
 // -----------------------------------------------------------------------------
 // Bursts
@@ -78,17 +51,6 @@ struct Burst {
   bool has_data = false;
   bool burst_error = false;
 };
-
-uint64_t tuser(const Burst& b) {
-  uint64_t u = 0;
-  tb::set(u, tb::burst_f::kTag, uint64_t(b.tag));
-  tb::set(u, tb::burst_f::kSlot, uint64_t(b.slot));
-  tb::set(u, tb::burst_f::kRv, uint64_t(b.rv));
-  tb::set(u, tb::burst_f::kHarq, uint64_t(b.harq));
-  tb::set(u, tb::burst_f::kNewData, b.new_data);
-  tb::set(u, tb::burst_f::kLlrCount, uint64_t(b.llr_count));
-  return u;
-}
 
 Burst make_burst(const Options& options) {
   Burst b;
@@ -150,8 +112,8 @@ void accept(Burst& b, int seq) {
   b.job.slot = b.slot;
   b.job.copy = slot.copy;
   b.job.gen = slot.gen;
-  b.job.copy_ok = acc_cause(slot) == spb::CAUSE_NONE;
-  b.job.copy_cause = acc_cause(slot);
+  b.job.copy_ok = slot_cause(slot) == spb::CAUSE_NONE;
+  b.job.copy_cause = slot_cause(slot);
   b.job.rv = b.rv;
   b.job.harq = b.harq;
   b.job.new_data = b.new_data;
@@ -204,24 +166,19 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
       sending = true;
       beat = 0;
       // A commit between bursts now and then
-      if (tb::chance(rng, 3)) new_copy(tb::pick(rng, 0, 5), options);
+      if (tb::chance(rng, 3)) tb::commit_slot(slots, tb::pick(rng, 0, 5), rng, options.max_bits, true);
     }
     if (sending && !valid && !tb::chance(rng, options.bp)) valid = true;
     bench->axis_in_tvalid = valid;
     bench->axis_in_tdata = sending ? current.beats[size_t(beat)] : rng();
-    bench->axis_in_tuser = beat == 0 && sending ? tuser(current) : rng() & 0xFFFFFFFFFFFFull;
+    bench->axis_in_tuser = beat == 0 && sending ? tb::burst_tuser(current) : rng() & 0xFFFFFFFFFFFFull;
     bench->axis_in_tlast = sending && beat == int(current.beats.size()) - 1;
     bench->enable = !tb::chance(rng, options.bp / 4);
 
     // Profile manager answers for the slot on the header
     const Slot& slot = slots[sending ? current.slot : 0];
     bench->acc_ready = !tb::chance(rng, options.bp);
-    bench->acc_copy = uint8_t(slot.copy);
-    bench->acc_gen = uint8_t(slot.gen);
-    for (int w = 0; w < tb::hdr_f::kWords; ++w) bench->acc_hdr[w] = slot.hdr.w[w];
-    bench->acc_derived = slot.derived;
-    bench->acc_ok = acc_cause(slot) == spb::CAUSE_NONE;
-    bench->acc_cause = uint8_t(acc_cause(slot));
+    tb::drive_acc(bench.operator->(), slot);
 
     // Consumers
     bench->job_ready = !tb::chance(rng, options.bp);
@@ -350,14 +307,7 @@ int main(int argc, char** argv) {
   options.aborts = int(tb::plusarg(argc, argv, "aborts", 0));
   options.max_bits = int(tb::plusarg(argc, argv, "max_bits", 4096));
 
-  for (int s = 0; s < 6; ++s) new_copy(s, options);
-  slots[6] = slots[0];
-  slots[6].copy = 12;
-  slots[6].good = false;
-  slots[7] = Slot();
-  slots[7].copy = 14;
-  slots[7].prof = tb::random_shape(rng, options.max_bits);
-  slots[7].hdr = tb::pack_hdr(slots[7].prof, rng);
+  tb::init_slots(slots, rng, options.max_bits);
   slots[7].derived = tb::pack_derived(slots[7].prof, 0);
 
   tb::Bench<Vtb_burst_fe> bench(argc, argv, test_name, 20000000);

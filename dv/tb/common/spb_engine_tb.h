@@ -10,6 +10,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <random>
 #include <string>
 #include <vector>
@@ -235,6 +236,20 @@ inline std::vector<uint8_t> symbols_of(const spb::Msg& msg) {
   return syms;
 }
 
+// VN step settings, m and n_m drawn where zero
+inline spb::EngineCfg random_vn_cfg(Rng& rng, int m, int nm) {
+  spb::EngineCfg cfg;
+  cfg.m = m ? m : (chance(rng, 50) ? 6 : 8);
+  cfg.nm = nm ? nm : pick(rng, kNmMin, kNmMax);
+  cfg.budget = pick(rng, cfg.nm, 2 * cfg.nm);
+  switch (rng() % 4) {
+    case 0: cfg.offset = 0; break;
+    case 1: cfg.offset = kCostMax; break;
+    default: cfg.offset = pick(rng, 0, 40); break;
+  }
+  return cfg;
+}
+
 // -----------------------------------------------------------------------------
 // Fields
 // -----------------------------------------------------------------------------
@@ -270,6 +285,7 @@ class Bench {
 
   Top* operator->() { return top_; }
   uint64_t cycle() const { return cycle_; }
+  const std::string& test() const { return test_; }
 
   void settle() {
     top_->eval();
@@ -307,5 +323,79 @@ class Bench {
   uint64_t watchdog_;
   uint64_t cycle_ = 0;
 };
+
+// -----------------------------------------------------------------------------
+// Stream run
+// -----------------------------------------------------------------------------
+struct StreamStats {
+  std::vector<uint64_t> accept_cycle;
+  uint64_t first_accept = 0;
+  uint64_t last_accept = 0;
+  uint64_t max_gap = 0;
+  uint64_t first_output = 0;
+  int accepted = 0;
+  int checked = 0;
+};
+
+struct StreamTraffic {
+  int idle = 0;                   // percent of cycles without a new input
+  int backpressure = 0;           // percent of cycles with the output stalled
+  uint64_t quiet_limit = 2000;
+  const char* item = "an item";
+};
+
+// Feeds the items through one in/out handshake pair and hands each output to
+// check() with the oldest accepted item. drive() sets the input fields.
+template <typename Top, typename Item, typename Drive, typename Check>
+StreamStats run_stream(Bench<Top>& bench, Rng& rng, std::deque<Item> items, const StreamTraffic& traffic,
+                       Drive drive, Check check) {
+  StreamStats stats;
+  std::deque<Item> expected;
+  bool driving = false;
+  Item current;
+  const size_t total = items.size();
+  uint64_t quiet = 0;
+
+  while (stats.checked < int(total)) {
+    if (!driving && !items.empty() && !chance(rng, traffic.idle)) {
+      current = items.front();
+      items.pop_front();
+      driving = true;
+      drive(current);
+    }
+    bench->in_valid = driving;
+    bench->out_ready = !chance(rng, traffic.backpressure);
+    bench.settle();
+
+    const bool in_fire = bench->in_valid && bench->in_ready;
+    const bool out_fire = bench->out_valid && bench->out_ready;
+
+    if (out_fire) {
+      if (expected.empty()) fail(bench.test(), std::string("output without ") + traffic.item);
+      check(expected.front(), stats.checked);
+      if (stats.checked == 0) stats.first_output = bench.cycle();
+      expected.pop_front();
+      ++stats.checked;
+      quiet = 0;
+    } else if (++quiet > traffic.quiet_limit) {
+      fail(bench.test(), "no output for " + std::to_string(traffic.quiet_limit) + " cycles");
+    }
+
+    if (in_fire) {
+      if (stats.accepted == 0) {
+        stats.first_accept = bench.cycle();
+      } else {
+        stats.max_gap = std::max(stats.max_gap, bench.cycle() - stats.last_accept);
+      }
+      stats.last_accept = bench.cycle();
+      stats.accept_cycle.push_back(bench.cycle());
+      ++stats.accepted;
+      expected.push_back(current);
+      driving = false;
+    }
+    bench.tick();
+  }
+  return stats;
+}
 
 }  // namespace tb

@@ -126,74 +126,33 @@ std::vector<Edge> directed_edges(const spb::EngineCfg& cfg) {
 // -----------------------------------------------------------------------------
 // Run
 // -----------------------------------------------------------------------------
-struct Stats {
-  uint64_t first_accept = 0;
-  uint64_t last_accept = 0;
-  uint64_t max_gap = 0;
-  uint64_t first_output = 0;
-  int accepted = 0;
-  int checked = 0;
-};
+using Stats = tb::StreamStats;
 
 Stats run(tb::Bench<Vtb_decision>& bench, std::deque<Edge> edges, const Options& options) {
-  Stats stats;
-  std::deque<Edge> expected;
-  bool driving = false;
-  Edge current;
-  const size_t total = edges.size();
-  uint64_t quiet = 0;
+  tb::StreamTraffic traffic;
+  traffic.idle = options.idle;
+  traffic.backpressure = options.backpressure;
+  traffic.quiet_limit = 1000;
+  traffic.item = "an edge";
 
-  while (stats.checked < int(total)) {
-    if (!driving && !edges.empty() && !tb::chance(rng, options.idle)) {
-      current = edges.front();
-      edges.pop_front();
-      driving = true;
-      tb::pack_msg(current.u, bench->in_u.data(), rng);
-      tb::pack_msg(current.c2v, bench->in_c2v.data(), rng);
-      bench->in_cfg = uint32_t(tb::pack_cfg(current.cfg));
-      bench->in_tag = current.tag;
-    }
-    bench->in_valid = driving;
-    bench->out_ready = !tb::chance(rng, options.backpressure);
-    bench.settle();
+  auto drive = [&](const Edge& edge) {
+    tb::pack_msg(edge.u, bench->in_u.data(), rng);
+    tb::pack_msg(edge.c2v, bench->in_c2v.data(), rng);
+    bench->in_cfg = uint32_t(tb::pack_cfg(edge.cfg));
+    bench->in_tag = edge.tag;
+  };
 
-    const bool in_fire = bench->in_valid && bench->in_ready;
-    const bool out_fire = bench->out_valid && bench->out_ready;
+  auto check = [&](const Edge& edge, int index) {
+    if (bench->out_sym == edge.expected && bench->out_tag == edge.tag) return;
+    std::printf("edge %d (%s), n_m %d, GF(%d)\n", index, edge.what.c_str(), edge.cfg.nm, 1 << edge.cfg.m);
+    std::printf("  U        %s\n", tb::msg_text(edge.u).c_str());
+    std::printf("  C2V      %s\n", tb::msg_text(edge.c2v).c_str());
+    std::printf("  expected %d tag %016llx\n", edge.expected, (unsigned long long)edge.tag);
+    std::printf("  seen     %d tag %016llx\n", bench->out_sym, (unsigned long long)bench->out_tag);
+    tb::fail(test_name, "decision mismatch at edge " + std::to_string(index));
+  };
 
-    if (out_fire) {
-      if (expected.empty()) tb::fail(test_name, "output without an edge");
-      const Edge& edge = expected.front();
-      if (bench->out_sym != edge.expected || bench->out_tag != edge.tag) {
-        std::printf("edge %d (%s), n_m %d, GF(%d)\n", stats.checked, edge.what.c_str(), edge.cfg.nm,
-                    1 << edge.cfg.m);
-        std::printf("  U        %s\n", tb::msg_text(edge.u).c_str());
-        std::printf("  C2V      %s\n", tb::msg_text(edge.c2v).c_str());
-        std::printf("  expected %d tag %016llx\n", edge.expected, (unsigned long long)edge.tag);
-        std::printf("  seen     %d tag %016llx\n", bench->out_sym, (unsigned long long)bench->out_tag);
-        tb::fail(test_name, "decision mismatch at edge " + std::to_string(stats.checked));
-      }
-      if (stats.checked == 0) stats.first_output = bench.cycle();
-      expected.pop_front();
-      ++stats.checked;
-      quiet = 0;
-    } else if (++quiet > 1000) {
-      tb::fail(test_name, "no output for 1000 cycles");
-    }
-
-    if (in_fire) {
-      if (stats.accepted == 0) {
-        stats.first_accept = bench.cycle();
-      } else {
-        stats.max_gap = std::max(stats.max_gap, bench.cycle() - stats.last_accept);
-      }
-      stats.last_accept = bench.cycle();
-      ++stats.accepted;
-      expected.push_back(current);
-      driving = false;
-    }
-    bench.tick();
-  }
-  return stats;
+  return tb::run_stream(bench, rng, std::move(edges), traffic, drive, check);
 }
 
 // Back-to-back edges of one n_m without backpressure

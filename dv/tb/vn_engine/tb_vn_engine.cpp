@@ -31,18 +31,7 @@ tb::Rng rng;
 // -----------------------------------------------------------------------------
 // Stimulus
 // -----------------------------------------------------------------------------
-spb::EngineCfg draw_cfg(const Options& options) {
-  spb::EngineCfg cfg;
-  cfg.m = options.m ? options.m : (tb::chance(rng, 50) ? 6 : 8);
-  cfg.nm = options.nm ? options.nm : tb::pick(rng, tb::kNmMin, tb::kNmMax);
-  cfg.budget = tb::pick(rng, cfg.nm, 2 * cfg.nm);
-  switch (rng() % 4) {
-    case 0: cfg.offset = 0; break;
-    case 1: cfg.offset = tb::kCostMax; break;
-    default: cfg.offset = tb::pick(rng, 0, 40); break;
-  }
-  return cfg;
-}
+spb::EngineCfg draw_cfg(const Options& options) { return tb::random_vn_cfg(rng, options.m, options.nm); }
 
 Step make_step(const spb::EngineCfg& cfg, const spb::Msg& a, const spb::Msg& b, const std::string& what) {
   Step step;
@@ -172,77 +161,34 @@ std::vector<Step> directed_steps(spb::EngineCfg cfg) {
 // -----------------------------------------------------------------------------
 // Run
 // -----------------------------------------------------------------------------
-struct Stats {
-  uint64_t first_accept = 0;
-  uint64_t last_accept = 0;
-  uint64_t max_gap = 0;
-  uint64_t first_output = 0;
-  int accepted = 0;
-  int checked = 0;
-};
+using Stats = tb::StreamStats;
 
 Stats run(tb::Bench<Vtb_vn_engine>& bench, std::deque<Step> steps, const Options& options) {
-  Stats stats;
-  std::deque<Step> expected;
-  bool driving = false;
-  Step current;
-  const size_t total = steps.size();
-  uint64_t quiet = 0;
+  tb::StreamTraffic traffic;
+  traffic.idle = options.idle;
+  traffic.backpressure = options.backpressure;
+  traffic.item = "a step";
 
-  while (stats.checked < int(total)) {
-    if (!driving && !steps.empty() && !tb::chance(rng, options.idle)) {
-      current = steps.front();
-      steps.pop_front();
-      driving = true;
-      tb::pack_msg(current.a, bench->in_a.data(), rng);
-      tb::pack_msg(current.b, bench->in_b.data(), rng);
-      bench->in_cfg = uint32_t(tb::pack_cfg(current.cfg));
-      bench->in_tag = current.tag;
-    }
-    bench->in_valid = driving;
-    bench->out_ready = !tb::chance(rng, options.backpressure);
-    bench.settle();
+  auto drive = [&](const Step& step) {
+    tb::pack_msg(step.a, bench->in_a.data(), rng);
+    tb::pack_msg(step.b, bench->in_b.data(), rng);
+    bench->in_cfg = uint32_t(tb::pack_cfg(step.cfg));
+    bench->in_tag = step.tag;
+  };
 
-    const bool in_fire = bench->in_valid && bench->in_ready;
-    const bool out_fire = bench->out_valid && bench->out_ready;
+  auto check = [&](const Step& step, int index) {
+    const spb::Msg seen = tb::unpack_msg(bench->out_msg.data(), step.cfg.nm);
+    if (tb::msg_equal(seen, step.expected) && bench->out_tag == step.tag) return;
+    std::printf("step %d (%s), n_m %d, offset %d, GF(%d)\n", index, step.what.c_str(), step.cfg.nm,
+                step.cfg.offset, 1 << step.cfg.m);
+    std::printf("  A        %s\n", tb::msg_text(step.a).c_str());
+    std::printf("  B        %s\n", tb::msg_text(step.b).c_str());
+    std::printf("  expected %s tag %016llx\n", tb::msg_text(step.expected).c_str(), (unsigned long long)step.tag);
+    std::printf("  seen     %s tag %016llx\n", tb::msg_text(seen).c_str(), (unsigned long long)bench->out_tag);
+    tb::fail(test_name, "output mismatch at step " + std::to_string(index));
+  };
 
-    if (out_fire) {
-      if (expected.empty()) tb::fail(test_name, "output without a step");
-      const Step& step = expected.front();
-      const spb::Msg seen = tb::unpack_msg(bench->out_msg.data(), step.cfg.nm);
-      if (!tb::msg_equal(seen, step.expected) || bench->out_tag != step.tag) {
-        std::printf("step %d (%s), n_m %d, offset %d, GF(%d)\n", stats.checked, step.what.c_str(),
-                    step.cfg.nm, step.cfg.offset, 1 << step.cfg.m);
-        std::printf("  A        %s\n", tb::msg_text(step.a).c_str());
-        std::printf("  B        %s\n", tb::msg_text(step.b).c_str());
-        std::printf("  expected %s tag %016llx\n", tb::msg_text(step.expected).c_str(),
-                    (unsigned long long)step.tag);
-        std::printf("  seen     %s tag %016llx\n", tb::msg_text(seen).c_str(),
-                    (unsigned long long)bench->out_tag);
-        tb::fail(test_name, "output mismatch at step " + std::to_string(stats.checked));
-      }
-      if (stats.checked == 0) stats.first_output = bench.cycle();
-      expected.pop_front();
-      ++stats.checked;
-      quiet = 0;
-    } else if (++quiet > 2000) {
-      tb::fail(test_name, "no output for 2000 cycles");
-    }
-
-    if (in_fire) {
-      if (stats.accepted == 0) {
-        stats.first_accept = bench.cycle();
-      } else {
-        stats.max_gap = std::max(stats.max_gap, bench.cycle() - stats.last_accept);
-      }
-      stats.last_accept = bench.cycle();
-      ++stats.accepted;
-      expected.push_back(current);
-      driving = false;
-    }
-    bench.tick();
-  }
-  return stats;
+  return tb::run_stream(bench, rng, std::move(steps), traffic, drive, check);
 }
 
 // Back-to-back steps of one n_m without backpressure

@@ -34,18 +34,7 @@ tb::Rng rng;
 // -----------------------------------------------------------------------------
 // Stimulus
 // -----------------------------------------------------------------------------
-spb::EngineCfg draw_cfg(const Options& options) {
-  spb::EngineCfg cfg;
-  cfg.m = options.m ? options.m : (tb::chance(rng, 50) ? 6 : 8);
-  cfg.nm = options.nm ? options.nm : tb::pick(rng, tb::kNmMin, tb::kNmMax);
-  cfg.budget = tb::pick(rng, cfg.nm, 2 * cfg.nm);
-  switch (rng() % 4) {
-    case 0: cfg.offset = 0; break;
-    case 1: cfg.offset = tb::kCostMax; break;
-    default: cfg.offset = tb::pick(rng, 0, 40); break;
-  }
-  return cfg;
-}
+spb::EngineCfg draw_cfg(const Options& options) { return tb::random_vn_cfg(rng, options.m, options.nm); }
 
 int draw_count(const Options& options) {
   if (options.count >= 0) return options.count;
@@ -77,72 +66,37 @@ Edge random_edge(const Options& options) {
 // -----------------------------------------------------------------------------
 // Run
 // -----------------------------------------------------------------------------
-struct Stats {
-  std::vector<uint64_t> accept_cycle;
-  uint64_t first_output = 0;
-  int checked = 0;
-};
+using Stats = tb::StreamStats;
 
 Stats run(tb::Bench<Vtb_vn_unit>& bench, std::deque<Edge> edges, const Options& options) {
-  Stats stats;
-  std::deque<Edge> expected;
-  bool driving = false;
-  Edge current;
-  const size_t total = edges.size();
-  uint64_t quiet = 0;
+  tb::StreamTraffic traffic;
+  traffic.idle = options.idle;
+  traffic.backpressure = options.backpressure;
+  traffic.item = "an edge";
 
-  while (stats.checked < int(total)) {
-    if (!driving && !edges.empty() && !tb::chance(rng, options.idle)) {
-      current = edges.front();
-      edges.pop_front();
-      driving = true;
-      tb::pack_msg(current.channel, bench->in_channel.data(), rng);
-      tb::pack_msg(current.sibling[0], bench->in_sibling0.data(), rng);
-      tb::pack_msg(current.sibling[1], bench->in_sibling1.data(), rng);
-      tb::pack_msg(current.sibling[2], bench->in_sibling2.data(), rng);
-      bench->in_count = uint8_t(current.count);
-      bench->in_cfg = uint32_t(tb::pack_cfg(current.cfg));
-      bench->in_tag = current.tag;
-    }
-    bench->in_valid = driving;
-    bench->out_ready = !tb::chance(rng, options.backpressure);
-    bench.settle();
+  auto drive = [&](const Edge& edge) {
+    tb::pack_msg(edge.channel, bench->in_channel.data(), rng);
+    tb::pack_msg(edge.sibling[0], bench->in_sibling0.data(), rng);
+    tb::pack_msg(edge.sibling[1], bench->in_sibling1.data(), rng);
+    tb::pack_msg(edge.sibling[2], bench->in_sibling2.data(), rng);
+    bench->in_count = uint8_t(edge.count);
+    bench->in_cfg = uint32_t(tb::pack_cfg(edge.cfg));
+    bench->in_tag = edge.tag;
+  };
 
-    const bool in_fire = bench->in_valid && bench->in_ready;
-    const bool out_fire = bench->out_valid && bench->out_ready;
+  auto check = [&](const Edge& edge, int index) {
+    const spb::Msg seen = tb::unpack_msg(bench->out_msg.data(), edge.cfg.nm);
+    if (tb::msg_equal(seen, edge.expected) && bench->out_tag == edge.tag) return;
+    std::printf("edge %d, %d siblings, n_m %d, offset %d, GF(%d)\n", index, edge.count, edge.cfg.nm,
+                edge.cfg.offset, 1 << edge.cfg.m);
+    std::printf("  channel  %s\n", tb::msg_text(edge.channel).c_str());
+    for (int i = 0; i < edge.count; ++i) std::printf("  sibling  %s\n", tb::msg_text(edge.sibling[i]).c_str());
+    std::printf("  expected %s tag %016llx\n", tb::msg_text(edge.expected).c_str(), (unsigned long long)edge.tag);
+    std::printf("  seen     %s tag %016llx\n", tb::msg_text(seen).c_str(), (unsigned long long)bench->out_tag);
+    tb::fail(test_name, "output mismatch at edge " + std::to_string(index));
+  };
 
-    if (out_fire) {
-      if (expected.empty()) tb::fail(test_name, "output without an edge");
-      const Edge& edge = expected.front();
-      const spb::Msg seen = tb::unpack_msg(bench->out_msg.data(), edge.cfg.nm);
-      if (!tb::msg_equal(seen, edge.expected) || bench->out_tag != edge.tag) {
-        std::printf("edge %d, %d siblings, n_m %d, offset %d, GF(%d)\n", stats.checked, edge.count,
-                    edge.cfg.nm, edge.cfg.offset, 1 << edge.cfg.m);
-        std::printf("  channel  %s\n", tb::msg_text(edge.channel).c_str());
-        for (int i = 0; i < edge.count; ++i)
-          std::printf("  sibling  %s\n", tb::msg_text(edge.sibling[i]).c_str());
-        std::printf("  expected %s tag %016llx\n", tb::msg_text(edge.expected).c_str(),
-                    (unsigned long long)edge.tag);
-        std::printf("  seen     %s tag %016llx\n", tb::msg_text(seen).c_str(),
-                    (unsigned long long)bench->out_tag);
-        tb::fail(test_name, "output mismatch at edge " + std::to_string(stats.checked));
-      }
-      if (stats.checked == 0) stats.first_output = bench.cycle();
-      expected.pop_front();
-      ++stats.checked;
-      quiet = 0;
-    } else if (++quiet > 2000) {
-      tb::fail(test_name, "no output for 2000 cycles");
-    }
-
-    if (in_fire) {
-      stats.accept_cycle.push_back(bench.cycle());
-      expected.push_back(current);
-      driving = false;
-    }
-    bench.tick();
-  }
-  return stats;
+  return tb::run_stream(bench, rng, std::move(edges), traffic, drive, check);
 }
 
 // Rows of four edges of one column weight, back to back
