@@ -90,29 +90,71 @@ module spb_profile_mgr
   end
 
   // ---------------------------------------------------------------------------
+  // Slot views
+  // ---------------------------------------------------------------------------
+  // Register reads take per-slot values gathered from flops, so the request
+  // address drives only the last multiplexer levels. The response is due in
+  // the request cycle, because register accesses have no wait state.
+  spb_prof_hdr_t     [NUM_SLOTS-1:0]                view_hdr;
+  logic              [NUM_SLOTS-1:0][31:0]          view_status;
+  logic              [NUM_SLOTS-1:0][31:0]          view_refcnt;
+  logic              [NUM_SLOTS-1:0][LAYER_W-1:0]   view_layers;
+  logic              [NUM_SLOTS-1:0]                view_busy;
+  logic              [NUM_SLOTS-1:0]                view_dirty;
+  logic              [NUM_SLOTS-1:0]                view_full;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      logic [COPY_W-1:0] shadow;
+      logic [COPY_W-1:0] active;
+      logic              active_bad;
+      shadow     = copy_of(SLOT_W'(unsigned'(s)), !slot_active_q[s]);
+      active     = copy_of(SLOT_W'(unsigned'(s)), slot_active_q[s]);
+      active_bad = slot_committed_q[s] && copy_state_q[active] == SHADOW_BAD;
+
+      view_hdr[s]    = copy_hdr_q[shadow];
+      view_busy[s]   = copy_count_q[shadow] != '0 || copy_state_q[shadow] == SHADOW_VALIDATING;
+      view_dirty[s]  = copy_state_q[shadow] == SHADOW_DIRTY;
+      view_full[s]   = slot_edge_ptr_q[s] >= EDGE_PTR_W'(unsigned'(E_MAX));
+      view_refcnt[s] = {16'd0, copy_count_q[shadow], copy_count_q[active]};
+      view_layers[s] = copy_derived_q[shadow].layers;
+
+      view_status[s]        = '0;
+      view_status[s][7:0]   = slot_gen_q[s];
+      view_status[s][8]     = slot_committed_q[s];
+      view_status[s][9]     = active_bad;
+      view_status[s][13:10] = active_bad ? copy_cause_q[active] : '0;
+      view_status[s][14]    = !view_busy[s];
+      view_status[s][17:16] = copy_state_q[shadow];
+      view_status[s][21:18] = (copy_state_q[shadow] == SHADOW_BAD) ? copy_cause_q[shadow] : '0;
+      view_status[s][22]    = slot_active_q[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Register decode
   // ---------------------------------------------------------------------------
   logic [8:0]               reg_offset;
   logic [SLOT_W-1:0]        reg_slot;
   logic [5:0]               reg_field;
   logic [COPY_W-1:0]        reg_shadow;
-  logic [COPY_W-1:0]        reg_active;
   logic                     reg_shadow_busy;
+  logic                     reg_shadow_dirty;
   logic                     reg_new;
   logic                     reg_write;
   logic                     reg_header;
   logic [1:0]               reg_command;
   edge_state_e              edge_state_q;
 
-  assign reg_offset      = 9'(rbus_req.addr - REG_SLOT_BASE);
-  assign reg_slot        = reg_offset[8:6];
-  assign reg_field       = reg_offset[5:0];
-  assign reg_shadow      = copy_of(reg_slot, !slot_active_q[reg_slot]);
-  assign reg_active      = copy_of(reg_slot, slot_active_q[reg_slot]);
-  assign reg_shadow_busy = copy_count_q[reg_shadow] != '0 || copy_state_q[reg_shadow] == SHADOW_VALIDATING;
-  assign reg_new         = rbus_req.valid && edge_state_q == ED_IDLE;
-  assign reg_write       = reg_new && rbus_req.write;
-  assign reg_command     = rbus_req.wdata[1:0];
+  assign reg_offset       = 9'(rbus_req.addr - REG_SLOT_BASE);
+  assign reg_slot         = reg_offset[8:6];
+  assign reg_field        = reg_offset[5:0];
+  assign reg_shadow       = copy_of(reg_slot, !slot_active_q[reg_slot]);
+  assign reg_shadow_busy  = view_busy[reg_slot];
+  assign reg_shadow_dirty = view_dirty[reg_slot];
+  assign reg_new          = rbus_req.valid && edge_state_q == ED_IDLE;
+  assign reg_write        = reg_new && rbus_req.write;
+  assign reg_command      = rbus_req.wdata[1:0];
 
   always_comb begin
     case (reg_field)
@@ -139,10 +181,10 @@ module spb_profile_mgr
   assign cmd_validate   = reg_write && reg_field == SLOT_CMD && reg_command == SLOT_CMD_VALIDATE
                        && !reg_shadow_busy;
   assign cmd_commit     = reg_write && reg_field == SLOT_CMD && reg_command == SLOT_CMD_COMMIT
-                       && !reg_shadow_busy && copy_state_q[reg_shadow] != SHADOW_DIRTY;
+                       && !reg_shadow_busy && !reg_shadow_dirty;
   assign header_write   = reg_write && reg_header && !reg_shadow_busy;
   assign edge_ptr_write = reg_write && reg_field == SLOT_EDGE_PTR;
-  assign edge_refused   = reg_shadow_busy || slot_edge_ptr_q[reg_slot] >= EDGE_PTR_W'(unsigned'(E_MAX));
+  assign edge_refused   = reg_shadow_busy || view_full[reg_slot];
   assign edge_start     = reg_new && reg_field == SLOT_EDGE_DATA && !edge_refused;
 
   // ---------------------------------------------------------------------------
@@ -195,25 +237,11 @@ module spb_profile_mgr
   // Register read data and response
   // ---------------------------------------------------------------------------
   spb_prof_hdr_t            reg_hdr;
-  logic [31:0]              reg_status;
   logic [31:0]              reg_rdata;
   logic                     reg_bad;
-  logic                     active_bad;
 
   always_comb begin
-    reg_hdr    = copy_hdr_q[reg_shadow];
-    active_bad = slot_committed_q[reg_slot] && copy_state_q[reg_active] == SHADOW_BAD;
-
-    reg_status        = '0;
-    reg_status[7:0]   = slot_gen_q[reg_slot];
-    reg_status[8]     = slot_committed_q[reg_slot];
-    reg_status[9]     = active_bad;
-    reg_status[13:10] = active_bad ? copy_cause_q[reg_active] : '0;
-    reg_status[14]    = !reg_shadow_busy;
-    reg_status[17:16] = copy_state_q[reg_shadow];
-    reg_status[21:18] = (copy_state_q[reg_shadow] == SHADOW_BAD) ? copy_cause_q[reg_shadow] : '0;
-    reg_status[22]    = slot_active_q[reg_slot];
-
+    reg_hdr   = view_hdr[reg_slot];
     reg_rdata = '0;
     reg_bad   = 1'b0;
     case (reg_field)
@@ -221,10 +249,10 @@ module spb_profile_mgr
         reg_bad = rbus_req.write
                && (reg_shadow_busy
                    || (reg_command != SLOT_CMD_VALIDATE && reg_command != SLOT_CMD_COMMIT)
-                   || (reg_command == SLOT_CMD_COMMIT && copy_state_q[reg_shadow] == SHADOW_DIRTY));
+                   || (reg_command == SLOT_CMD_COMMIT && reg_shadow_dirty));
       end
-      SLOT_STATUS:    reg_rdata = reg_status;
-      SLOT_REFCNT:    reg_rdata = {16'd0, copy_count_q[reg_shadow], copy_count_q[reg_active]};
+      SLOT_STATUS:    reg_rdata = view_status[reg_slot];
+      SLOT_REFCNT:    reg_rdata = view_refcnt[reg_slot];
       SLOT_FIELD:     reg_rdata = {7'd0, reg_hdr.poly, 12'd0, reg_hdr.m};
       SLOT_SIZE:      reg_rdata = {6'd0, reg_hdr.mrows, 6'd0, reg_hdr.n};
       SLOT_DECODE:    reg_rdata = {2'd0, reg_hdr.iter_limit, 1'b0, reg_hdr.offset,
@@ -234,7 +262,7 @@ module spb_profile_mgr
       SLOT_EDGES:     reg_rdata = {15'd0, reg_hdr.encodable, 4'd0, reg_hdr.edges};
       SLOT_EDGE_PTR:  reg_rdata = {{(32 - EDGE_PTR_W){1'b0}}, slot_edge_ptr_q[reg_slot]};
       SLOT_EDGE_DATA: reg_bad = edge_refused;
-      SLOT_LAYERS:    reg_rdata = {{(32 - LAYER_W){1'b0}}, copy_derived_q[reg_shadow].layers};
+      SLOT_LAYERS:    reg_rdata = {{(32 - LAYER_W){1'b0}}, view_layers[reg_slot]};
       default:        reg_bad = 1'b1;
     endcase
     if (reg_header && rbus_req.write && reg_shadow_busy) begin
