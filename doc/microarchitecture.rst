@@ -15,8 +15,9 @@ The units of the two builds are listed below.
 ====  ==========================================  ===========  ======================================
 No    Modules                                     Builds       Function
 ====  ==========================================  ===========  ======================================
-1     spb_regs, spb_profile_mgr                   both         APB4 registers, slots, validation,
-                                                               derived tables, reference counts
+1     spb_ctrl (spb_regs, spb_profile_mgr)        both         APB4 registers, slots, validation,
+                                                               derived tables, reference counts,
+                                                               jobs in flight
 2     spb_ring_fe, spb_ring_cq, spb_offload_io,   Offload      Rings, job acceptance, completion
       spb_offload_seq, spb_offload_cpl,                        order, routing of encode and decode
       spb_job_router                                           jobs

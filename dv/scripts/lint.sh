@@ -24,6 +24,12 @@ slang_flags=(
 
 status=0
 
+# Generated tables
+if ! python3 rtl/spb_fb_sched_rom.py --check; then
+  echo "lint: rtl/spb_fb_sched_rom.sv differs from its generator"
+  status=1
+fi
+
 # Waiver reasons
 # Every lint_off needs a comment on the line itself or in the comment block
 # directly above it.
