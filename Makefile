@@ -69,10 +69,11 @@ formal:
 	cd $(ROOT) && dv/scripts/formal.sh
 
 # -----------------------------------------------------------------------------
-# Flows not yet in place
+# Coverage
 # -----------------------------------------------------------------------------
+# Builds into build/cov and fails under 90% or on a cover point not hit
 coverage:
-	@echo "make $@: not available yet" >&2; exit 1
+	cd $(ROOT) && $(PYTHON) dv/scripts/run_coverage.py $(ARGS)
 
 # -----------------------------------------------------------------------------
 # Housekeeping
