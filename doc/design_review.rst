@@ -35,7 +35,7 @@ The findings and their status are listed below.
      - A failed completion write on one ring blocks the single retire queue, so healthy rings stop.
      - high
      - One completion queue per ring, sized for the ring's 16 jobs in flight; an error stops only its ring.
-     - ring_full_cq and ring_cpl_error; the per-ring completion order proof of make formal.
+     - ring_full_cq and ring_cpl_error; the per-ring completion order proof of make formal; rings_cq_full_offload at the top (ring 0 holds three records and sixteen held jobs while the other rings finish).
    * - R4
      - A retransmission's HARQ read overtakes the previous job's write-back on AXI and combines stale data.
      - high
@@ -75,12 +75,12 @@ The findings and their status are listed below.
      - A layer issued after the converging layer can change a decision before it is squashed, so a converged frame packs a decision that fails another row.
      - high
      - Decisions and row results are held per layer and applied at in-order retirement; a squashed layer's decisions and row results are dropped, and its C2V writes land only in its frame's own pages, which are never read again.
-     - dec_core tests, and every e2e test, compare decisions and iteration counts with the model.
+     - dec_core_squash_converged reproduces the case (a squashed weight-3 layer decides two info columns differently after the frame converged in its weight-12 layer) and the output matches the model; every dec_core and e2e test compares decisions and iteration counts with the model.
    * - R12
      - An abort before write-back leaves the HARQ lock held for ever; an abort after its own write-back invalidates a buffer that the next job already locked.
      - high
      - An abort touches the buffer only while its job holds the lock, invalidates it if its write-back had begun, and always releases the lock.
-     - harq_abort (abort before and during write-back).
+     - harq_abort, harq_late_abort and harq_abort_at_issue; abort_top_offload and abort_top_inline at the top.
    * - R13
      - Jobs accepted between the COMMIT write and the end of validation still take the old copy, so a commit does not take effect at the next job.
      - high
@@ -90,7 +90,7 @@ The findings and their status are listed below.
      - Two frames that each need two of three regions cannot overlap, so staging the second idles the array for over 2,000 cycles at a code change.
      - high
      - 32 pages of 256 words allocated in job order, so the stated pair (16 and 12 pages) stages during the first frame.
-     - Open for pairs above 32 pages (Section 2); the code-change measurement is not written yet.
+     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,310 cycles to stage. dec_core_code_switch measures at most 24 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish.
    * - R15
      - Full-length GF(64) codes of column weight 4 need 2,728 edges, 341 table words and 6,820 message words.
      - high
@@ -110,3 +110,8 @@ A frame pair whose pages add up to more than 32 still cannot overlap. The larges
 is such a pair, and the second frame stages only after the first frame's output has been
 read. Staging the next frame's channel messages separately from its C2V area would close
 this, and is not designed yet.
+
+The core holds four frames, and a finished frame keeps its frame until its result
+leaves in job order. Behind a long GF(256) frame, a later job can therefore wait for
+acceptance, and the check node array then idles for about 700 cycles at that code change
+even though the code-change test stays within 64 cycles.

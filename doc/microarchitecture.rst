@@ -83,7 +83,8 @@ in parallel, one symbol per lane every n_m + 1 cycles. A shared front end comput
 hard bits, the half costs and the two sorted half lists at one symbol per cycle, and
 each lane runs the pop-push sorter. It writes each channel message to
 the message memory and entry 0's symbol to the frame's decision buffer as the initial
-decision. A staged frame enters a decoding slot as soon as one is free.
+decision. A staged frame enters a decoding slot as soon as one is free or sealed
+(Section 2.4).
 
 2.3 Layer pipeline
 ------------------
@@ -130,8 +131,8 @@ once, every frame running all ten iterations, and the maximum misses the require
 Measure                                Cycles
 =====================================  ==========
 Layer latency, average                 128.8
-Layer latency, maximum                 149
-Codeword interval, average             3,060
+Layer latency, maximum                 152
+Codeword interval, average             2,995
 =====================================  ==========
 
 For lanes 0 and 7 the average time from issue to the last C2V message is about 108
@@ -162,6 +163,21 @@ only in the frame's own pages, which are never read again, and the frame leaves 
 decoding slot only when none of its writes is pending. Holding the writes instead would
 need a buffer of up to 96 messages per layer. A layer already staged when the frame
 stops is still issued and squashed, because its edges are in the lane queues.
+
+A slot is sealed when its frame has no layer left to issue, either because the edge
+fetch has delivered the last layer of the last iteration or because the frame has
+stopped and its staged layer has been issued. The frame table can then place the next
+staged frame in the sealed slot, and the new frame is fetched, staged and issued while
+the sealed frame's last layers finish. The sequence g runs on across the frames of a
+slot, so a new frame's first layer takes the hold slot after the sealed frame's last
+one, and the staging, issue and retirement rules above apply unchanged. Mask bits that
+reach back past a frame's first layer are ignored, because two frames share no
+messages. Retirement stops at the new frame's first layer until the sealed frame has
+retired its last layer. The sealed frame then leaves the slot with its status and
+iteration count, and the retirement state is reloaded for the new frame. A slot holds at
+most one sealed frame, and if no frame is waiting, the slot is freed when the sealed
+frame ends. An abort that arrives after the seal does not squash the sealed frame's
+remaining layers, but the result still reports the abort.
 
 On the LLR stream, llr_abort and llr_cause are valid only on the last beat.
 

@@ -14,6 +14,7 @@ module spb_edge_fetch
   input  spb_frame_info_t start_info,
   input  logic            flush,
   output logic            idle,
+  output logic            drained,
 
   // Edge-table read port
   output logic            et_req_valid,
@@ -582,6 +583,7 @@ module spb_edge_fetch
     .pop_data   (out_edge)
   );
 
-  assign idle = (state_q == ST_IDLE) && !pend_valid && !req_valid_q;
+  assign idle    = (state_q == ST_IDLE) && !pend_valid && !req_valid_q;
+  assign drained = (state_q == ST_RUN) && ext_done_q && !s1_valid_q && !qa_valid && !qb_valid && !out_valid;
 
 endmodule

@@ -11,6 +11,9 @@ module spb_layer_retire
 
   // Frame control
   input  logic                                  start,
+  input  logic                                  renew,
+  input  logic                                  seal,
+  input  logic [SEQ_G_W-1:0]                    seal_seq,
   input  spb_frame_info_t                       start_info,
   input  logic                                  frame_abort,
   input  logic                                  issue_busy,
@@ -48,8 +51,10 @@ module spb_layer_retire
   output logic [HOLD_SLOTS-1:0]                  hold_written,
   output logic                                  stop,
 
-  // Frame end
+  // Frame end, and the end of a sealed frame
   output logic                                  done,
+  output logic                                  old_done,
+  output logic                                  draining,
   output spb_status_e                           done_status,
   output logic [ITER_W-1:0]                     done_iters,
 
@@ -58,12 +63,12 @@ module spb_layer_retire
   output logic [SEQ_G_W-1:0]                    retire_seq
 );
 
-  
-
   // ---------------------------------------------------------------------------
   // Per-layer bookkeeping
   // ---------------------------------------------------------------------------
   spb_frame_info_t                       info_q;
+  spb_frame_info_t                       next_info_q;
+  logic                                  next_q;
   logic [HOLD_SLOTS-1:0]                  busy_q;
   logic [HOLD_SLOTS-1:0]                  closed_q;
   logic [HOLD_SLOTS-1:0][LAYER_EDGE_W-1:0] edges_q;
@@ -168,8 +173,10 @@ module spb_layer_retire
 
   // Row degrees and results
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (start || (old_done && renew)) begin
       info_q <= start_info;
+    end else if (old_done && next_q) begin
+      info_q <= next_info_q;
     end
     if (disp_valid && disp_row_last) begin
       deg_q[disp_hold][disp_lane] <= disp_pos;
@@ -189,6 +196,8 @@ module spb_layer_retire
   logic      [NUM_LANES-1:0][HOLD_AW-1:0] hold_addr;
   spb_hold_t [NUM_LANES-1:0]             hold_rdata;
 
+  logic                                  draining_q;
+  logic [SEQ_G_W-1:0]                    seal_seq_q;
   logic                                  a_valid_q;
   logic [HOLD_W-1:0]                     a_hold_q;
   logic [LANE_W-1:0]                     a_lane_q;
@@ -255,7 +264,7 @@ module spb_layer_retire
       a_pos_q   <= '0;
       a_seq_q   <= '0;
     end else if (!a_valid_q) begin
-      if (a_seq_q != completed_q) begin
+      if (a_seq_q != completed_q && !(draining_q && a_seq_q == seal_seq_q)) begin
         a_valid_q <= 1'b1;
         a_lane_q  <= '0;
         a_pos_q   <= '0;
@@ -362,6 +371,46 @@ module spb_layer_retire
   assign free_valid = c_valid_q && c_q.layer_end;
   assign free_hold  = c_q.hold;
 
+  // ---------------------------------------------------------------------------
+  // Sealed frame
+  // ---------------------------------------------------------------------------
+  // A frame whose layers have all been issued is sealed, and the next frame of
+  // the slot can be issued behind it with the layer sequence running on. The
+  // walk stops at the first layer of the next frame until the sealed frame has
+  // retired its last layer, and the frame state is then reloaded.
+  assign old_done = draining_q && (retired_q == seal_seq_q) && !a_valid_q && !b_valid_q && !c_valid_q;
+  assign draining = draining_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_q <= 1'b0;
+      next_q     <= 1'b0;
+    end else if (start) begin
+      draining_q <= 1'b0;
+      next_q     <= 1'b0;
+    end else begin
+      if (seal) begin
+        draining_q <= 1'b1;
+      end else if (old_done) begin
+        draining_q <= 1'b0;
+      end
+      if (renew && !old_done) begin
+        next_q <= 1'b1;
+      end else if (old_done) begin
+        next_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seal) begin
+      seal_seq_q <= seal_seq;
+    end
+    if (renew) begin
+      next_info_q <= start_info;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_q      <= 1'b0;
@@ -381,6 +430,14 @@ module spb_layer_retire
       c_iter_q    <= '0;
       c_layer_q   <= '0;
       retired_q   <= '0;
+    end else if (old_done) begin
+      stop_q      <= 1'b0;
+      status_q    <= ST_FAILED;
+      iters_q     <= '0;
+      counter_q   <= '0;
+      unchanged_q <= 1'b1;
+      c_iter_q    <= '0;
+      c_layer_q   <= '0;
     end else begin
       if (c_apply && c_q.row_end) begin
         counter_q   <= c_counter;
@@ -399,7 +456,7 @@ module spb_layer_retire
         end
       end
 
-      if (frame_abort && !stop_q) begin
+      if (frame_abort && !stop_q && !draining_q) begin
         stop_q   <= 1'b1;
         status_q <= ST_ABORTED;
         iters_q  <= '0;
@@ -436,8 +493,8 @@ module spb_layer_retire
   end
 
   assign retired      = retired_q;
-  assign stop         = stop_q;
-  assign done         = stop_q && !issue_busy && (busy_q == '0) && !a_valid_q && !b_valid_q && !c_valid_q;
+  assign stop         = stop_q && !draining_q;
+  assign done         = stop_q && !draining_q && !issue_busy && (busy_q == '0) && !a_valid_q && !b_valid_q && !c_valid_q;
   assign done_status  = status_q;
   assign done_iters   = iters_q;
   assign retire_valid = c_valid_q && c_q.layer_end;

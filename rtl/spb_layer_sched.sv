@@ -421,6 +421,7 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0]              obs_renew;
 `pragma diagnostic pop
 
+  logic [NUM_DEC_SLOTS-1:0]              slot_renew;
   logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] retire_frame;
   logic [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] slot_next_seq;
 
@@ -463,10 +464,11 @@ module spb_layer_sched
     logic [NUM_LANES-1:0] row_mine;
     logic [NUM_LANES-1:0] wr_mine;
 
-    // Once every layer of the frame has been issued, the slot is sealed and
-    // opened to the next frame, which is issued while the sealed frame drains.
+    // Once every layer of the frame has been issued, or the frame has stopped
+    // and its staged layer has been issued, the slot is sealed and opened to
+    // the next frame, which is issued while the sealed frame drains.
     assign info        = stage_info_all[slot_frame[s]];
-    assign seal        = (state_q == SL_RUN) && !stop && !issue_busy && fetch_drained && !draining;
+    assign seal        = (state_q == SL_RUN) && !issue_busy && !draining && (stop || fetch_drained);
     assign renew       = (state_q == SL_OPEN) && slot_start[s];
     assign fetch_flush = ((state_q == SL_RUN) && stop && !issue_busy) || seal;
 
@@ -506,11 +508,11 @@ module spb_layer_sched
       end
     end
 
-    assign slot_open[s]     = (state_q == SL_OPEN);
+    assign slot_open[s]     = (state_q == SL_OPEN) && fetch_idle;
     assign slot_done[s]     = ((state_q == SL_DRAIN) && retire_done && fetch_idle)
                            || ((state_q == SL_OPEN) && old_done && !slot_start[s]);
     assign slot_done_old[s] = old_done && ((state_q != SL_OPEN) || slot_start[s]);
-    assign obs_renew[s]     = renew;
+    assign slot_renew[s]    = renew;
 
     spb_edge_fetch u_fetch (
       .clk          (clk),
@@ -623,6 +625,8 @@ module spb_layer_sched
     );
   end
 
+  assign obs_renew = slot_renew;
+
   // The decision buffer follows the frame that the walk retires
   always_comb begin
     for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
@@ -633,7 +637,7 @@ module spb_layer_sched
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
       if (slot_start[s]) begin
-        frame_base_q[slot_frame[s]] <= obs_renew[s] ? slot_next_seq[s][HOLD_W-1:0] : '0;
+        frame_base_q[slot_frame[s]] <= slot_renew[s] ? slot_next_seq[s][HOLD_W-1:0] : '0;
       end
     end
   end

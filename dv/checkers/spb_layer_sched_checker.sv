@@ -288,6 +288,12 @@ module spb_layer_sched_checker
   c_two_frames: cover property (@(posedge clk) disable iff (!rst_n)
     &slot_busy);
 
+  c_renew: cover property (@(posedge clk) disable iff (!rst_n)
+    |obs_renew);
+
+  c_sealed_done: cover property (@(posedge clk) disable iff (!rst_n)
+    |slot_done_old);
+
   c_res_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
     res_valid && !res_ready);
 

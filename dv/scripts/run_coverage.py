@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage.py : coverage builds, runs, merge and report
+# run_coverage.py : coverage builds, runs, merge and report
 # =============================================================================
 
 import argparse
