@@ -3,6 +3,7 @@ rtl/spb_core_pkg.sv
 rtl/spb_former_pkg.sv
 rtl/spb_cn_pkg.sv
 rtl/spb_ram.sv
+rtl/spb_ram_1r1w.sv
 rtl/spb_rst_sync.sv
 rtl/spb_regs.sv
 rtl/spb_prof_etab.sv

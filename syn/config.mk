@@ -37,11 +37,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # RAM macros
 # -----------------------------------------------------------------------------
-# Every fakeram7 macro that spb_ram can choose. The macros carry one timing
-# view, which serves both corners.
+# Every fakeram7 macro that spb_ram can choose and every fakeregfile macro
+# that spb_ram_1r1w can choose. The macros carry one timing view, which serves
+# both corners.
 SPB_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
              fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 \
-             fakeram7_64x28 fakeram7_64x25 fakeram7_64x21
+             fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(SPB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(SPB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -65,7 +65,7 @@ put macro_kinds    [expr {$macros ? [join $macro_counts ,] : "none"}]
 # pins only (register and macro inputs and outputs). The routed design is timed
 # at every endpoint.
 proc data_endpoints {} {
-  set macro_cells [get_cells -quiet -filter "ref_name =~ fakeram*"]
+  set macro_cells [get_cells -quiet -filter "ref_name =~ fake*"]
   set macro_inputs {}
   if {[llength $macro_cells]} {
     set macro_inputs [get_pins -of_objects $macro_cells -filter "direction == input && name != clk"]
