@@ -207,6 +207,9 @@ module spb_layer_issue
   } p1_edge_t;
 
   p1_edge_t                       p1_edge_q;
+  logic                           p1_inv_fresh_q;
+  logic [SYM_W-1:0]               p1_inv_q;
+  logic [SYM_W-1:0]               p1_inv;
   logic [HOLD_W-1:0]              p1_hold_q;
   logic                           p1_first_q;
   logic [MSG_AW-1:0]              p1_chan_q;
@@ -228,6 +231,24 @@ module spb_layer_issue
       p1_valid_q <= 1'b0;
     end
   end
+
+  // The inverse is taken from the table in the cycle after the look-up and
+  // kept here while the stage waits, because the table output is not held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_inv_fresh_q <= 1'b0;
+    end else begin
+      p1_inv_fresh_q <= p0_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_inv_fresh_q) begin
+      p1_inv_q <= inv_rdata;
+    end
+  end
+
+  assign p1_inv = p1_inv_fresh_q ? inv_rdata : p1_inv_q;
 
   always_ff @(posedge clk) begin
     if (p0_take) begin
@@ -267,7 +288,7 @@ module spb_layer_issue
     p1_out.tag.edge_id    = p1_edge_q.edge_id;
     p1_out.tag.col        = p1_edge_q.col;
     p1_out.tag.coef       = p1_edge_q.coef;
-    p1_out.tag.coef_inv   = inv_rdata;
+    p1_out.tag.coef_inv   = p1_inv;
     p1_out.cfg.gf256      = info_q.cfg.gf256;
     p1_out.cfg.nm         = info_q.cfg.nm;
     p1_out.cfg.budget     = info_q.cfg.budget;
@@ -298,13 +319,12 @@ module spb_layer_issue
     logic         head_valid;
     queue_entry_t head;
 
-    spb_core_fifo #(
+    spb_core_ram_fifo #(
       .T     (queue_entry_t),
       .DEPTH (LANE_DEPTH)
     ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (1'b0),
       .push_valid (p1_valid_q && p1_edge_q.lane == LANE),
       .push_ready (push_ready[l]),
       .push_data  (push_entry),
