@@ -30,29 +30,31 @@ module spb_edge_fetch
   output spb_fetch_edge_t out_edge
 );
 
-  localparam int LOAD_WORDS = ETAB_CWT_WORDS + ETAB_MASK_WORDS;
-  localparam int LOAD_W     = $clog2(LOAD_WORDS + 1);
-  localparam int CREDITS    = 4;
-  localparam int LAYER_IDX_W = $clog2(L_MAX);
-  localparam int CREDIT_W   = $clog2(CREDITS + 1);
-  localparam int SEL_W      = $clog2(EDGES_PER_WORD);
+  localparam int LOAD_WORDS  = ETAB_CWT_WORDS;
+  localparam int LOAD_W      = $clog2(LOAD_WORDS + 1);
+  localparam int CREDITS     = 4;
+  localparam int CREDIT_W    = $clog2(CREDITS + 1);
+  localparam int SEL_W       = $clog2(EDGES_PER_WORD);
+  localparam int MASK_SEL_W  = $clog2(MASKS_PER_WORD);
+  localparam int CWT_SEL_W   = $clog2(CWT_PER_WORD);
+  localparam int CWT_AW      = $clog2(ETAB_CWT_WORDS);
 
   localparam logic [4:0]          ENTRY_SHIFT  = '0;
   localparam logic [7:0]          LINK_LSB     = 8'(COL_W + SYM_W + 2);
   localparam logic [EDGE_CNT_W-1:0] WORD_ROUND = EDGE_CNT_W'(EDGES_PER_WORD - 1);
 
   localparam logic [LOAD_W-1:0]   LOAD_LAST    = LOAD_W'(LOAD_WORDS);
-  localparam logic [LOAD_W-1:0]   LOAD_CWT     = LOAD_W'(ETAB_CWT_WORDS);
   localparam logic [CREDIT_W-1:0] CREDIT_FULL  = CREDIT_W'(CREDITS);
   localparam logic [SEL_W-1:0]    SEL_LAST     = SEL_W'(EDGES_PER_WORD - 1);
   localparam logic [ETAB_AW-1:0]  CWT_BASE     = ETAB_AW'(ETAB_CWT_BASE);
-  localparam logic [ETAB_AW-1:0]  MASK_BASE    = ETAB_AW'(ETAB_MASK_BASE - ETAB_CWT_WORDS);
+  localparam logic [ETAB_AW-1:0]  MASK_BASE    = ETAB_AW'(ETAB_MASK_BASE);
 
-  typedef enum logic [1:0] {
-    KIND_LOAD  = 2'd0,
-    KIND_WORD  = 2'd1,
-    KIND_LINK1 = 2'd2,
-    KIND_LINK2 = 2'd3
+  typedef enum logic [2:0] {
+    KIND_LOAD  = 3'd0,
+    KIND_WORD  = 3'd1,
+    KIND_LINK1 = 3'd2,
+    KIND_LINK2 = 3'd3,
+    KIND_MASK  = 3'd4
   } kind_e;
 
   typedef enum logic [1:0] {
@@ -62,9 +64,9 @@ module spb_edge_fetch
   } state_e;
 
   typedef struct packed {
-    kind_e             kind;
-    logic [SEL_W-1:0]  sel;
-    logic              gen;
+    kind_e                 kind;
+    logic [MASK_SEL_W-1:0] sel;     // entry of a word, or layer of a mask word
+    logic                  gen;
   } pending_t;
 
   typedef struct packed {
@@ -79,7 +81,6 @@ module spb_edge_fetch
   typedef struct packed {
     raw_edge_t            raw;
     logic [1:0]           weight_code;   // weight minus one
-    logic [DEP_DEPTH-1:0] mask;
     logic [EDGE_W-1:0]    link2;
   } walk_edge_t;
 
@@ -91,22 +92,23 @@ module spb_edge_fetch
   logic            gen_q;
   logic [LOAD_W-1:0] load_req_q;
   logic [LOAD_W-1:0] load_rsp_q;
-  logic [ETAB_CWT_WORDS*ETAB_WORD_W-1:0]  cwt_q;
-  logic [ETAB_MASK_WORDS*ETAB_WORD_W-1:0] mask_q;
 
   logic            pend_push;
   logic            pend_ready;
   logic            word_ready;
   logic            link1_ready;
   logic            link2_ready;
+  logic            mask_ready;
   logic [EDGE_W-1:0] rsp_link;
+  logic [DEP_DEPTH-1:0] rsp_mask;
   logic            pend_valid;
   pending_t        pend_head;
   pending_t        pend_entry;
   logic            rsp_live;
 
   assign rsp_live = et_rsp_valid && pend_valid && (pend_head.gen == gen_q);
-  assign rsp_link = et_rsp_data[{pend_head.sel, ENTRY_SHIFT} + LINK_LSB +: EDGE_W];
+  assign rsp_link = et_rsp_data[{pend_head.sel[SEL_W-1:0], ENTRY_SHIFT} + LINK_LSB +: EDGE_W];
+  assign rsp_mask = et_rsp_data[{pend_head.sel, 2'b00} +: DEP_DEPTH];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,18 +146,6 @@ module spb_edge_fetch
     if (start && state_q == ST_IDLE) begin
       info_q <= start_info;
     end
-    if (rsp_live && pend_head.kind == KIND_LOAD) begin
-      for (int i = 0; i < ETAB_CWT_WORDS; i++) begin
-        if (load_rsp_q == LOAD_W'(unsigned'(i))) begin
-          cwt_q[i*ETAB_WORD_W +: ETAB_WORD_W] <= et_rsp_data;
-        end
-      end
-      for (int i = 0; i < ETAB_MASK_WORDS; i++) begin
-        if (load_rsp_q == LOAD_CWT + LOAD_W'(unsigned'(i))) begin
-          mask_q[i*ETAB_WORD_W +: ETAB_WORD_W] <= et_rsp_data;
-        end
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -170,6 +160,8 @@ module spb_edge_fetch
   logic              want_word;
   logic              want_link1;
   logic              want_link2;
+  logic              want_mask;
+  logic              take_mask;
   logic              take_load;
   logic              take_word;
   logic              take_link1;
@@ -177,11 +169,14 @@ module spb_edge_fetch
   logic [ETAB_AW-1:0] word_addr;
   logic [EDGE_W-1:0] link1_edge;
   logic [EDGE_W-1:0] link2_edge;
+  logic [ETAB_AW-1:0] mask_addr;
+  logic [MASK_SEL_W-1:0] mask_sel;
 
   assign req_load   = (!req_valid_q || et_req_ready) && pend_ready;
   assign take_link2 = req_load && want_link2;
   assign take_link1 = req_load && want_link1 && !want_link2;
-  assign take_word  = req_load && want_word && !want_link1 && !want_link2;
+  assign take_mask  = req_load && want_mask && !want_link1 && !want_link2;
+  assign take_word  = req_load && want_word && !want_mask && !want_link1 && !want_link2;
   assign take_load  = req_load && want_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,7 +185,7 @@ module spb_edge_fetch
       load_req_q  <= '0;
     end else begin
       if (req_load) begin
-        req_valid_q <= take_load || take_word || take_link1 || take_link2;
+        req_valid_q <= take_load || take_word || take_mask || take_link1 || take_link2;
       end
       if (start && state_q == ST_IDLE) begin
         load_req_q <= '0;
@@ -205,18 +200,21 @@ module spb_edge_fetch
       if (take_link2) begin
         req_addr_q      <= ETAB_AW'(link2_edge[EDGE_W-1:SEL_W]);
         req_pend_q.kind <= KIND_LINK2;
-        req_pend_q.sel  <= link2_edge[SEL_W-1:0];
+        req_pend_q.sel  <= MASK_SEL_W'(link2_edge[SEL_W-1:0]);
       end else if (take_link1) begin
         req_addr_q      <= ETAB_AW'(link1_edge[EDGE_W-1:SEL_W]);
         req_pend_q.kind <= KIND_LINK1;
-        req_pend_q.sel  <= link1_edge[SEL_W-1:0];
+        req_pend_q.sel  <= MASK_SEL_W'(link1_edge[SEL_W-1:0]);
+      end else if (take_mask) begin
+        req_addr_q      <= mask_addr;
+        req_pend_q.kind <= KIND_MASK;
+        req_pend_q.sel  <= mask_sel;
       end else if (take_word) begin
         req_addr_q      <= word_addr;
         req_pend_q.kind <= KIND_WORD;
         req_pend_q.sel  <= '0;
       end else begin
-        req_addr_q      <= (load_req_q < LOAD_CWT) ? CWT_BASE + ETAB_AW'(load_req_q)
-                                                   : MASK_BASE + ETAB_AW'(load_req_q);
+        req_addr_q      <= CWT_BASE + ETAB_AW'(load_req_q);
         req_pend_q.kind <= KIND_LOAD;
         req_pend_q.sel  <= '0;
       end
@@ -310,6 +308,66 @@ module spb_edge_fetch
   );
 
   // ---------------------------------------------------------------------------
+  // Hazard masks
+  // ---------------------------------------------------------------------------
+  // The mask of every layer is read from the edge table in layer order, a few
+  // layers ahead, and joins the first edge of its layer at the output.
+  logic [LAYER_W-1:0]  mask_layer_q;
+  logic [ITER_W-1:0]   mask_pass_q;
+  logic                mask_done_q;
+  logic [CREDIT_W-1:0] mask_credit_q;
+  logic                mask_pop;
+  logic                mask_valid;
+  logic [DEP_DEPTH-1:0] mask_head;
+
+  assign mask_addr = MASK_BASE + ETAB_AW'(mask_layer_q >> MASK_SEL_W);
+  assign mask_sel  = mask_layer_q[MASK_SEL_W-1:0];
+  assign want_mask = (state_q == ST_RUN) && !flush && !mask_done_q && mask_ready
+                  && (mask_credit_q != CREDIT_FULL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_layer_q  <= '0;
+      mask_pass_q   <= '0;
+      mask_done_q   <= 1'b0;
+      mask_credit_q <= '0;
+    end else if (flush || (start && state_q == ST_IDLE)) begin
+      mask_layer_q  <= '0;
+      mask_pass_q   <= '0;
+      mask_done_q   <= 1'b0;
+      mask_credit_q <= '0;
+    end else begin
+      if (take_mask) begin
+        if (mask_layer_q == info_q.layers - 1'b1) begin
+          mask_layer_q <= '0;
+          mask_pass_q  <= mask_pass_q + 1'b1;
+          if (mask_pass_q == info_q.iter_limit - 1'b1) begin
+            mask_done_q <= 1'b1;
+          end
+        end else begin
+          mask_layer_q <= mask_layer_q + 1'b1;
+        end
+      end
+      mask_credit_q <= mask_credit_q + CREDIT_W'(take_mask) - CREDIT_W'(mask_pop);
+    end
+  end
+
+  spb_core_fifo #(
+    .T     (logic [DEP_DEPTH-1:0]),
+    .DEPTH (CREDITS)
+  ) u_masks (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (flush),
+    .push_valid (rsp_live && pend_head.kind == KIND_MASK),
+    .push_ready (mask_ready),
+    .push_data  (rsp_mask),
+    .pop_valid  (mask_valid),
+    .pop_ready  (mask_pop),
+    .pop_data   (mask_head)
+  );
+
+  // ---------------------------------------------------------------------------
   // Edge extraction
   // ---------------------------------------------------------------------------
   logic [EDGE_W-1:0]  ext_edge_q;
@@ -374,18 +432,53 @@ module spb_edge_fetch
   end
 
   // ---------------------------------------------------------------------------
-  // Weight and mask look-up, first link request
+  // Column weights
   // ---------------------------------------------------------------------------
-  logic [1:0]           s1_weight;
-  logic [DEP_DEPTH-1:0] s1_mask;
+  // The weight words are loaded from the edge table when the frame starts.
+  // The look-up is answered in the cycle after the extraction and the weight
+  // is kept in s1 while the stage waits.
+  spb_etab_word_t      weight_rd_data;
+  logic                s1_fresh_q;
+  logic [1:0]          s1_weight_q;
+  logic [1:0]          s1_weight;
+
+  spb_ram_1r1w #(
+    .DEPTH (ETAB_CWT_WORDS),
+    .WIDTH (ETAB_WORD_W)
+  ) u_weights (
+    .clk     (clk),
+    .rd_req  (ext_fire),
+    .rd_addr (CWT_AW'(ext_entry.col >> CWT_SEL_W)),
+    .rd_data (weight_rd_data),
+    .wr_req  (rsp_live && pend_head.kind == KIND_LOAD),
+    .wr_addr (load_rsp_q[CWT_AW-1:0]),
+    .wr_data (et_rsp_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_fresh_q <= 1'b0;
+    end else begin
+      s1_fresh_q <= ext_fire;
+    end
+  end
+
+  assign s1_weight = s1_fresh_q ? weight_rd_data[{s1_q.entry.col[CWT_SEL_W-1:0], 1'b0} +: 2] : s1_weight_q;
+
+  always_ff @(posedge clk) begin
+    if (s1_fresh_q) begin
+      s1_weight_q <= s1_weight;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First link request
+  // ---------------------------------------------------------------------------
   logic                 s1_need;
   logic [CREDIT_W-1:0]  link1_credit_q;
   logic                 qa_ready;
   walk_edge_t           qa_push;
   logic                 link1_pop;
-
-  assign s1_weight = cwt_q[{s1_q.entry.col, 1'b0} +: 2];
-  assign s1_mask   = mask_q[{s1_q.layer[LAYER_IDX_W-1:0], 2'b00} +: DEP_DEPTH];
 
   assign s1_need    = s1_weight[1];
   assign link1_edge = s1_q.entry.link;
@@ -420,7 +513,6 @@ module spb_edge_fetch
     qa_push             = '0;
     qa_push.raw         = s1_q;
     qa_push.weight_code = s1_weight;
-    qa_push.mask        = s1_mask;
   end
 
   // ---------------------------------------------------------------------------
@@ -503,6 +595,7 @@ module spb_edge_fetch
   logic [EDGE_W-1:0] link2_head;
   logic              out_room;
   spb_fetch_edge_t   out_push;
+  logic              qb_first;
 
   spb_core_fifo #(
     .T     (walk_edge_t),
@@ -534,9 +627,12 @@ module spb_edge_fetch
     .pop_data   (link2_head)
   );
 
+  assign qb_first  = (qb_head.raw.lane == '0) && (qb_head.raw.pos == '0);
   assign qb_pop    = qb_valid && out_room && !flush
-                  && ((qb_head.weight_code != 2'd3) || link2_valid);
+                  && ((qb_head.weight_code != 2'd3) || link2_valid)
+                  && (!qb_first || mask_valid);
   assign link2_pop = qb_pop && (qb_head.weight_code == 2'd3);
+  assign mask_pop  = qb_pop && qb_first;
 
   // Siblings in link order; the first iteration keeps only earlier edges
   always_comb begin
@@ -554,7 +650,7 @@ module spb_edge_fetch
     out_push.pos        = qb_head.raw.pos;
     out_push.row_last   = qb_head.raw.entry.row_last;
     out_push.layer_last = qb_head.raw.entry.layer_last;
-    out_push.mask       = qb_head.mask;
+    out_push.mask       = qb_first ? mask_head : '0;
     out_push.edge_id    = qb_head.raw.edge_id;
     out_push.col        = qb_head.raw.entry.col;
     out_push.coef       = qb_head.raw.entry.coef;

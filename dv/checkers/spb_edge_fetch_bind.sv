@@ -15,9 +15,11 @@ bind spb_edge_fetch spb_edge_fetch_checker u_edge_fetch_checker (
   .rsp_word     (rsp_live && pend_head.kind == KIND_WORD),
   .rsp_link1    (rsp_live && pend_head.kind == KIND_LINK1),
   .rsp_link2    (rsp_live && pend_head.kind == KIND_LINK2),
+  .rsp_mask     (rsp_live && pend_head.kind == KIND_MASK),
   .word_ready   (word_ready),
   .link1_ready  (link1_ready),
   .link2_ready  (link2_ready),
+  .mask_ready   (mask_ready),
   .out_valid    (out_valid),
   .out_ready    (out_ready),
   .out_edge     (out_edge)

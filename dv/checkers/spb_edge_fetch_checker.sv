@@ -18,9 +18,11 @@ module spb_edge_fetch_checker
   input  logic            rsp_word,
   input  logic            rsp_link1,
   input  logic            rsp_link2,
+  input  logic            rsp_mask,
   input  logic            word_ready,
   input  logic            link1_ready,
   input  logic            link2_ready,
+  input  logic            mask_ready,
   input  logic            out_valid,
   input  logic            out_ready,
   input  spb_fetch_edge_t out_edge
@@ -38,6 +40,9 @@ module spb_edge_fetch_checker
 
   a_link2_room: assert property (@(posedge clk) disable iff (!rst_n)
     rsp_link2 |-> link2_ready);
+
+  a_mask_room: assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_mask |-> mask_ready);
 
   // The edge-table answers exactly two cycles after the handshake
   a_rsp_latency: assert property (@(posedge clk) disable iff (!rst_n)
