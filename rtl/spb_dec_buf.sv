@@ -31,7 +31,10 @@ module spb_dec_buf
 
   logic [NUM_FRAMES-1:0][DBUF_BANKS-1:0][SYM_W-1:0] rdata;
 
-  // A frame belongs to the former, one slot or the output stage at a time, so
+  // Banks per frame, because the former, both slots and the output stage each
+  // work on their own frame in the same cycle. Banks per column mod 8, because
+  // the retirement walk reads one column while it writes back another and the
+  // former writes single columns. A frame belongs to one of them at a time, so
   // the requests to one bank never meet.
   for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_frame
     localparam logic [FRAME_W-1:0] FRAME = FRAME_W'(f);

@@ -16,7 +16,6 @@ module spb_layer_retire
   input  logic [SEQ_G_W-1:0]                    seal_seq,
   input  spb_frame_info_t                       start_info,
   input  logic                                  frame_abort,
-  input  logic                                  issue_busy,
 
   // Dispatch records
   input  logic                                  disp_valid,
@@ -30,13 +29,18 @@ module spb_layer_retire
   // Decisions, row results and finished C2V writes per lane
   input  logic      [NUM_LANES-1:0]             dec_valid,
   input  logic      [NUM_LANES-1:0][HOLD_W-1:0] dec_hold,
-  input  logic      [NUM_LANES-1:0][POS_W-1:0]  dec_pos,
-  input  spb_hold_t [NUM_LANES-1:0]             dec_data,
   input  logic      [NUM_LANES-1:0]             row_valid,
   input  logic      [NUM_LANES-1:0][HOLD_W-1:0] row_hold,
   input  logic      [NUM_LANES-1:0]             row_satisfied,
   input  logic      [NUM_LANES-1:0]             wr_valid,
   input  logic      [NUM_LANES-1:0][HOLD_W-1:0] wr_hold,
+
+  // Decision hold read, granted per lane
+  output logic                                  hold_rd_valid,
+  input  logic                                  hold_rd_ready,
+  output logic      [LANE_W-1:0]                hold_rd_lane,
+  output logic      [HOLD_AW-1:0]               hold_rd_addr,
+  input  spb_hold_t [NUM_LANES-1:0]             hold_rd_data,
 
   // Decision buffer of the frame
   output logic      [DBUF_BANKS-1:0]            db_req,
@@ -51,8 +55,7 @@ module spb_layer_retire
   output logic [HOLD_SLOTS-1:0]                  hold_written,
   output logic                                  stop,
 
-  // Frame end, and the end of a sealed frame
-  output logic                                  done,
+  // End of a sealed frame
   output logic                                  old_done,
   output logic                                  draining,
   output spb_status_e                           done_status,
@@ -189,13 +192,8 @@ module spb_layer_retire
   end
 
   // ---------------------------------------------------------------------------
-  // Decision hold memories, one per lane
+  // Walk state
   // ---------------------------------------------------------------------------
-  logic      [NUM_LANES-1:0]             hold_req;
-  logic      [NUM_LANES-1:0]             hold_we;
-  logic      [NUM_LANES-1:0][HOLD_AW-1:0] hold_addr;
-  spb_hold_t [NUM_LANES-1:0]             hold_rdata;
-
   logic                                  draining_q;
   logic [SEQ_G_W-1:0]                    seal_seq_q;
   logic                                  a_valid_q;
@@ -205,31 +203,11 @@ module spb_layer_retire
   logic [SEQ_G_W-1:0]                    a_seq_q;
   logic                                  a_fire;
 
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_hold
-    localparam logic [LANE_W-1:0] LANE = LANE_W'(l);
-
-    assign hold_we[l]   = dec_valid[l];
-    assign hold_req[l]  = dec_valid[l] || (a_fire && a_lane_q == LANE);
-    assign hold_addr[l] = dec_valid[l] ? {dec_hold[l], dec_pos[l]} : {a_hold_q, a_pos_q};
-
-    spb_ram #(
-      .DEPTH (HOLD_SLOTS * (1 << POS_W)),
-      .WIDTH ($bits(spb_hold_t))
-    ) u_hold (
-      .clk   (clk),
-      .req   (hold_req[l]),
-      .we    (hold_we[l]),
-      .addr  (hold_addr[l]),
-      .wdata (dec_data[l]),
-      .rdata (hold_rdata[l])
-    );
-  end
-
   // ---------------------------------------------------------------------------
   // Walk, stage A: hold read
   // ---------------------------------------------------------------------------
-  // A layer is walked once every result is in. Decision writes win the hold
-  // port, so the walk waits a cycle when its lane takes a decision.
+  // A layer is walked once every result is in. The hold memory of a lane is
+  // shared with the other slot, so the walk waits while its read is refused.
   typedef struct packed {
     logic [LANE_W-1:0] lane;
     logic              row_end;
@@ -248,7 +226,11 @@ module spb_layer_retire
 
   assign a_row_end   = (a_pos_q == deg_q[a_hold_q][a_lane_q]);
   assign a_layer_end = a_row_end && (ROWS_W'(a_lane_q) == rows_q[a_hold_q] - 1'b1);
-  assign a_fire      = a_valid_q && !dec_valid[a_lane_q] && (!b_valid_q || b_fire);
+  assign a_fire      = hold_rd_valid && hold_rd_ready;
+
+  assign hold_rd_valid = a_valid_q && (!b_valid_q || b_fire);
+  assign hold_rd_lane  = a_lane_q;
+  assign hold_rd_addr  = {a_hold_q, a_pos_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,7 +274,7 @@ module spb_layer_retire
   logic [DBUF_BANK_W-1:0] b_bank;
   logic [DBUF_BANK_W-1:0] c_bank;
 
-  assign b_data = b_captured_q ? b_data_q : hold_rdata[b_q.lane];
+  assign b_data = b_captured_q ? b_data_q : hold_rd_data[b_q.lane];
   assign b_bank = b_data.col[DBUF_BANK_W-1:0];
   assign c_bank = c_data_q.col[DBUF_BANK_W-1:0];
   assign b_fire = b_valid_q && !(c_valid_q && c_bank == b_bank);
@@ -324,7 +306,7 @@ module spb_layer_retire
       b_q.hold      <= a_hold_q;
     end
     if (b_valid_q && !b_fire && !b_captured_q) begin
-      b_data_q <= hold_rdata[b_q.lane];
+      b_data_q <= hold_rd_data[b_q.lane];
     end
     if (b_fire) begin
       c_q      <= b_q;
@@ -494,7 +476,6 @@ module spb_layer_retire
 
   assign retired      = retired_q;
   assign stop         = stop_q && !draining_q;
-  assign done         = stop_q && !draining_q && !issue_busy && (busy_q == '0) && !a_valid_q && !b_valid_q && !c_valid_q;
   assign done_status  = status_q;
   assign done_iters   = iters_q;
   assign retire_valid = c_valid_q && c_q.layer_end;

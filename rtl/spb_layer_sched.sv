@@ -132,7 +132,6 @@ module spb_layer_sched
 );
 
   localparam int FORMER_PORT = NUM_LANES;
-  localparam int OUT_W       = 3;
 
   // ---------------------------------------------------------------------------
   // Frame table
@@ -219,175 +218,128 @@ module spb_layer_sched
   assign former_n      = stage_info.n;
 
   // ---------------------------------------------------------------------------
-  // Former writes: channel messages, initial decisions and inverse tables
+  // Former writes and inverse tables
   // ---------------------------------------------------------------------------
-  logic                     chan_word_q;
-  logic                     chan_last_word;
-  spb_frame_info_t          chan_info;
-  logic [NUM_FRAMES-1:0][OUT_W-1:0] former_out_q;
+  logic [NUM_DEC_SLOTS-1:0]            inv_rd_req;
+  logic [NUM_DEC_SLOTS-1:0][SYM_W-1:0] inv_rd_addr;
+  logic [NUM_DEC_SLOTS-1:0][SYM_W-1:0] inv_rd_data;
 
-  assign chan_info      = stage_info_all[chan_frame];
-  assign chan_last_word = !chan_info.cfg.wide || chan_word_q;
-
-  assign mem_wr_valid[FORMER_PORT] = chan_valid;
-  assign mem_wr_addr[FORMER_PORT]  = msg_addr(chan_info.chan_base, EDGE_W'(chan_col), chan_info.cfg.wide)
-                                   + MSG_AW'(chan_word_q);
-  assign mem_wr_data[FORMER_PORT]  = msg_to_word(chan_msg, chan_word_q);
-  assign mem_wr_user[FORMER_PORT]  = WR_USER_W'(chan_frame);
-  assign chan_ready                = mem_wr_ready[FORMER_PORT] && chan_last_word;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chan_word_q  <= 1'b0;
-      former_out_q <= '0;
-    end else begin
-      if (mem_wr_valid[FORMER_PORT] && mem_wr_ready[FORMER_PORT]) begin
-        chan_word_q <= !chan_last_word;
-      end
-      for (int f = 0; f < NUM_FRAMES; f++) begin
-        former_out_q[f] <= former_out_q[f]
-          + OUT_W'(mem_wr_valid[FORMER_PORT] && mem_wr_ready[FORMER_PORT]
-                   && chan_frame == FRAME_W'(unsigned'(f)))
-          - OUT_W'(mem_wr_done[FORMER_PORT]
-                   && mem_wr_done_user[FORMER_PORT][FRAME_W-1:0] == FRAME_W'(unsigned'(f)));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int f = 0; f < NUM_FRAMES; f++) begin
-      former_idle[f] = (former_out_q[f] == '0);
-    end
-  end
-
-  // Inverse tables, written during staging and read by the issue stages
-  logic [NUM_DEC_SLOTS-1:0]              inv_rd_req;
-  logic [NUM_DEC_SLOTS-1:0][SYM_W-1:0]   inv_rd_addr;
-  logic [NUM_DEC_SLOTS-1:0][SYM_W-1:0]   inv_rd_data;
-  logic [NUM_FRAMES-1:0][SYM_W-1:0]      inv_rdata;
-
-  assign inv_ready = 1'b1;
-
-  for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_inv
-    localparam logic [FRAME_W-1:0] FRAME = FRAME_W'(f);
-
-    logic             req;
-    logic             we;
-    logic [SYM_W-1:0] addr;
-
-    always_comb begin
-      we   = inv_valid && inv_frame == FRAME;
-      req  = we;
-      addr = inv_sym;
-      for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-        if (!we && inv_rd_req[s] && slot_frame[s] == FRAME) begin
-          req  = 1'b1;
-          addr = inv_rd_addr[s];
-        end
-      end
-    end
-
-    spb_ram #(
-      .DEPTH (1 << SYM_W),
-      .WIDTH (SYM_W)
-    ) u_inv (
-      .clk   (clk),
-      .req   (req),
-      .we    (we),
-      .addr  (addr),
-      .wdata (inv_value),
-      .rdata (inv_rdata[f])
-    );
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-      inv_rd_data[s] = inv_rdata[slot_frame[s]];
-    end
-  end
+  spb_former_write u_former_write (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .frame_info       (stage_info_all),
+    .chan_valid       (chan_valid),
+    .chan_ready       (chan_ready),
+    .chan_frame       (chan_frame),
+    .chan_col         (chan_col),
+    .chan_msg         (chan_msg),
+    .mem_wr_valid     (mem_wr_valid[FORMER_PORT]),
+    .mem_wr_ready     (mem_wr_ready[FORMER_PORT]),
+    .mem_wr_addr      (mem_wr_addr[FORMER_PORT]),
+    .mem_wr_data      (mem_wr_data[FORMER_PORT]),
+    .mem_wr_user      (mem_wr_user[FORMER_PORT]),
+    .mem_wr_done      (mem_wr_done[FORMER_PORT]),
+    .mem_wr_done_user (mem_wr_done_user[FORMER_PORT]),
+    .former_idle      (former_idle),
+    .inv_valid        (inv_valid),
+    .inv_ready        (inv_ready),
+    .inv_frame        (inv_frame),
+    .inv_sym          (inv_sym),
+    .inv_value        (inv_value),
+    .slot_frame       (slot_frame),
+    .inv_rd_req       (inv_rd_req),
+    .inv_rd_addr      (inv_rd_addr),
+    .inv_rd_data      (inv_rd_data)
+  );
 
   // ---------------------------------------------------------------------------
-  // Result routing: frame to slot, layer to hold slot
+  // C2V writes and result routing
   // ---------------------------------------------------------------------------
-  // A sealed frame still retiring keeps its slot
-  function automatic logic [SLOT_IDX_W-1:0] slot_of(input logic [FRAME_W-1:0] frame,
-                                                   input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] frames,
-                                                   input logic [NUM_DEC_SLOTS-1:0] busy,
-                                                   input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] old_frames,
-                                                   input logic [NUM_DEC_SLOTS-1:0] old_busy);
-    logic [SLOT_IDX_W-1:0] slot;
-    slot = '0;
-    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-      if ((busy[s] && frames[s] == frame) || (old_busy[s] && old_frames[s] == frame)) begin
-        slot = SLOT_IDX_W'(unsigned'(s));
-      end
-    end
-    return slot;
-  endfunction
+  logic      [NUM_DEC_SLOTS-1:0]             slot_renew;
+  logic      [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] slot_next_seq;
 
-  // Hold slot of a frame's first layer, since the sequence runs on in a slot
-  logic [NUM_FRAMES-1:0][HOLD_W-1:0] frame_base_q;
-
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic      [NUM_LANES-1:0]                 obs_c2v_found;
+`pragma diagnostic pop
+  logic      [NUM_LANES-1:0]                 dec_found;
   logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0] dec_slot;
   logic      [NUM_LANES-1:0][HOLD_W-1:0]     dec_hold;
+  logic      [NUM_LANES-1:0][POS_W-1:0]      dec_pos;
   spb_hold_t [NUM_LANES-1:0]                 dec_data;
+  logic      [NUM_LANES-1:0]                 row_found;
   logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0] row_slot;
   logic      [NUM_LANES-1:0][HOLD_W-1:0]     row_hold;
   logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0] wr_slot;
   logic      [NUM_LANES-1:0][HOLD_W-1:0]     wr_hold;
   logic      [NUM_LANES-1:0]                 wr_last;
-  logic      [NUM_LANES-1:0][POS_W-1:0]      dec_pos;
 
   assign dec_ready = '1;
   assign row_ready = '1;
 
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      spb_frame_info_t dec_info;
-      spb_frame_info_t row_info;
-      dec_info    = stage_info_all[dec_tag[l].frame];
-      row_info    = stage_info_all[row_frame[l]];
-      dec_slot[l] = slot_of(dec_tag[l].frame, slot_frame, slot_busy, slot_old_frame, slot_old_busy);
-      dec_hold[l] = hold_index(dec_tag[l].iter[HOLD_W-1:0], dec_tag[l].layer[HOLD_W-1:0],
-                               dec_info.layers[HOLD_W-1:0]) + frame_base_q[dec_tag[l].frame];
-      dec_pos[l]      = dec_tag[l].pos;
-      dec_data[l].col = dec_tag[l].col;
-      dec_data[l].sym = dec_sym[l];
-      row_slot[l] = slot_of(row_frame[l], slot_frame, slot_busy, slot_old_frame, slot_old_busy);
-      row_hold[l] = hold_index(row_iter[l][HOLD_W-1:0], row_layer[l][HOLD_W-1:0],
-                               row_info.layers[HOLD_W-1:0]) + frame_base_q[row_frame[l]];
-      {wr_slot[l], wr_hold[l], wr_last[l]} = mem_wr_done_user[l];
-    end
-  end
+  spb_c2v_write u_c2v (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .frame_info       (stage_info_all),
+    .slot_start       (slot_start),
+    .slot_renew       (slot_renew),
+    .slot_next_seq    (slot_next_seq),
+    .slot_busy        (slot_busy),
+    .slot_frame       (slot_frame),
+    .slot_old_busy    (slot_old_busy),
+    .slot_old_frame   (slot_old_frame),
+    .c2v_valid        (c2v_valid),
+    .c2v_ready        (c2v_ready),
+    .c2v_msg          (c2v_msg),
+    .c2v_tag          (c2v_tag),
+    .c2v_found        (obs_c2v_found),
+    .mem_wr_valid     (mem_wr_valid[NUM_LANES-1:0]),
+    .mem_wr_ready     (mem_wr_ready[NUM_LANES-1:0]),
+    .mem_wr_addr      (mem_wr_addr[NUM_LANES-1:0]),
+    .mem_wr_data      (mem_wr_data[NUM_LANES-1:0]),
+    .mem_wr_user      (mem_wr_user[NUM_LANES-1:0]),
+    .mem_wr_done_user (mem_wr_done_user[NUM_LANES-1:0]),
+    .dec_sym          (dec_sym),
+    .dec_tag          (dec_tag),
+    .dec_found        (dec_found),
+    .dec_slot         (dec_slot),
+    .dec_hold         (dec_hold),
+    .dec_pos          (dec_pos),
+    .dec_data         (dec_data),
+    .row_frame        (row_frame),
+    .row_layer        (row_layer),
+    .row_iter         (row_iter),
+    .row_found        (row_found),
+    .row_slot         (row_slot),
+    .row_hold         (row_hold),
+    .wr_slot          (wr_slot),
+    .wr_hold          (wr_hold),
+    .wr_last          (wr_last)
+  );
 
   // ---------------------------------------------------------------------------
-  // C2V writes, one or two words per message
+  // Decision hold memories
   // ---------------------------------------------------------------------------
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_c2v
-    logic            word_q;
-    logic            last_word;
-    spb_frame_info_t info;
+  logic      [NUM_DEC_SLOTS-1:0]              hold_rd_valid;
+  logic      [NUM_DEC_SLOTS-1:0]              hold_rd_ready;
+  logic      [NUM_DEC_SLOTS-1:0][LANE_W-1:0]  hold_rd_lane;
+  logic      [NUM_DEC_SLOTS-1:0][HOLD_AW-1:0] hold_rd_addr;
+  spb_hold_t [NUM_LANES-1:0]                  hold_rd_data;
 
-    assign info      = stage_info_all[c2v_tag[l].frame];
-    assign last_word = !info.cfg.wide || word_q;
-
-    assign mem_wr_valid[l] = c2v_valid[l];
-    assign mem_wr_addr[l]  = msg_addr(info.c2v_base, c2v_tag[l].edge_id, info.cfg.wide) + MSG_AW'(word_q);
-    assign mem_wr_data[l]  = msg_to_word(c2v_msg[l], word_q);
-    assign mem_wr_user[l]  = {slot_of(c2v_tag[l].frame, slot_frame, slot_busy, slot_old_frame, slot_old_busy),
-                              hold_index(c2v_tag[l].iter[HOLD_W-1:0], c2v_tag[l].layer[HOLD_W-1:0],
-                                         info.layers[HOLD_W-1:0]) + frame_base_q[c2v_tag[l].frame],
-                              last_word};
-    assign c2v_ready[l]    = mem_wr_ready[l] && last_word;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        word_q <= 1'b0;
-      end else if (mem_wr_valid[l] && mem_wr_ready[l]) begin
-        word_q <= !last_word;
-      end
-    end
-  end
+  spb_dec_hold u_hold (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .wr_valid (dec_valid & dec_found),
+    .wr_slot  (dec_slot),
+    .wr_hold  (dec_hold),
+    .wr_pos   (dec_pos),
+    .wr_data  (dec_data),
+    .rd_valid (hold_rd_valid),
+    .rd_ready (hold_rd_ready),
+    .rd_lane  (hold_rd_lane),
+    .rd_addr  (hold_rd_addr),
+    .rd_data  (hold_rd_data)
+  );
 
   // ---------------------------------------------------------------------------
   // Decoding slots
@@ -421,18 +373,15 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0]              obs_renew;
 `pragma diagnostic pop
 
-  logic [NUM_DEC_SLOTS-1:0]              slot_renew;
   logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] retire_frame;
-  logic [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] slot_next_seq;
 
   for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_slot
     localparam logic [SLOT_IDX_W-1:0] SLOT = SLOT_IDX_W'(s);
 
     typedef enum logic [1:0] {
-      SL_IDLE  = 2'd0,
-      SL_RUN   = 2'd1,
-      SL_DRAIN = 2'd2,
-      SL_OPEN  = 2'd3
+      SL_IDLE = 2'd0,
+      SL_RUN  = 2'd1,
+      SL_OPEN = 2'd2
     } slot_state_e;
 
     slot_state_e      state_q;
@@ -452,7 +401,6 @@ module spb_layer_sched
     logic [SEQ_G_W-1:0] completed;
     logic [SEQ_G_W-1:0] retired;
     logic [HOLD_SLOTS-1:0] hold_written;
-    logic             retire_done;
     logic             disp_valid;
     logic [HOLD_W-1:0] disp_hold;
     logic [LANE_W-1:0] disp_lane;
@@ -466,11 +414,13 @@ module spb_layer_sched
 
     // Once every layer of the frame has been issued, or the frame has stopped
     // and its staged layer has been issued, the slot is sealed and opened to
-    // the next frame, which is issued while the sealed frame drains.
+    // the next frame, which is issued while the sealed frame drains. A frame
+    // only stops while no sealed frame drains, so a stopped frame is always
+    // sealed.
     assign info        = stage_info_all[slot_frame[s]];
     assign seal        = (state_q == SL_RUN) && !issue_busy && !draining && (stop || fetch_drained);
     assign renew       = (state_q == SL_OPEN) && slot_start[s];
-    assign fetch_flush = ((state_q == SL_RUN) && stop && !issue_busy) || seal;
+    assign fetch_flush = seal;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -485,13 +435,6 @@ module spb_layer_sched
           SL_RUN: begin
             if (seal) begin
               state_q <= SL_OPEN;
-            end else if (fetch_flush) begin
-              state_q <= SL_DRAIN;
-            end
-          end
-          SL_DRAIN: begin
-            if (retire_done && fetch_idle) begin
-              state_q <= SL_IDLE;
             end
           end
           SL_OPEN: begin
@@ -509,8 +452,7 @@ module spb_layer_sched
     end
 
     assign slot_open[s]     = (state_q == SL_OPEN) && fetch_idle;
-    assign slot_done[s]     = ((state_q == SL_DRAIN) && retire_done && fetch_idle)
-                           || ((state_q == SL_OPEN) && old_done && !slot_start[s]);
+    assign slot_done[s]     = (state_q == SL_OPEN) && old_done && !slot_start[s];
     assign slot_done_old[s] = old_done && ((state_q != SL_OPEN) || slot_start[s]);
     assign slot_renew[s]    = renew;
 
@@ -574,8 +516,8 @@ module spb_layer_sched
 
     always_comb begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        dec_mine[l] = dec_valid[l] && (slot_busy[s] || slot_old_busy[s]) && dec_slot[l] == SLOT;
-        row_mine[l] = row_valid[l] && (slot_busy[s] || slot_old_busy[s]) && row_slot[l] == SLOT;
+        dec_mine[l] = dec_valid[l] && dec_found[l] && dec_slot[l] == SLOT;
+        row_mine[l] = row_valid[l] && row_found[l] && row_slot[l] == SLOT;
         wr_mine[l]  = mem_wr_done[l] && wr_last[l] && wr_slot[l] == SLOT;
       end
     end
@@ -589,7 +531,6 @@ module spb_layer_sched
       .seal_seq        (slot_next_seq[s]),
       .start_info      (info),
       .frame_abort     (slot_abort[s]),
-      .issue_busy      (issue_busy),
       .disp_valid      (disp_valid),
       .disp_hold       (disp_hold),
       .disp_lane       (disp_lane),
@@ -599,13 +540,16 @@ module spb_layer_sched
       .disp_layer_last (disp_layer_last),
       .dec_valid       (dec_mine),
       .dec_hold        (dec_hold),
-      .dec_pos         (dec_pos),
-      .dec_data        (dec_data),
       .row_valid       (row_mine),
       .row_hold        (row_hold),
       .row_satisfied   (row_satisfied),
       .wr_valid        (wr_mine),
       .wr_hold         (wr_hold),
+      .hold_rd_valid   (hold_rd_valid[s]),
+      .hold_rd_ready   (hold_rd_ready[s]),
+      .hold_rd_lane    (hold_rd_lane[s]),
+      .hold_rd_addr    (hold_rd_addr[s]),
+      .hold_rd_data    (hold_rd_data),
       .db_req          (db_req[s]),
       .db_we           (db_we[s]),
       .db_addr         (db_addr[s]),
@@ -615,7 +559,6 @@ module spb_layer_sched
       .retired         (retired),
       .hold_written    (hold_written),
       .stop            (stop),
-      .done            (retire_done),
       .old_done        (old_done),
       .draining        (draining),
       .done_status     (slot_status[s]),
@@ -634,80 +577,28 @@ module spb_layer_sched
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-      if (slot_start[s]) begin
-        frame_base_q[slot_frame[s]] <= slot_renew[s] ? slot_next_seq[s][HOLD_W-1:0] : '0;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Layer admission
   // ---------------------------------------------------------------------------
-  // The lanes take one layer at a time. A staged layer is released once every
-  // edge released before it, of either slot, has been taken by its lane, and
-  // no sooner than n_m + n_m / 4 cycles after the previous release. A row of
-  // up to four edges holds the lane's VN engines for n_m cycles, so the gap
-  // keeps the engines below full load and a layer does not queue behind the
-  // one before it. The slots take turns.
-  localparam int               GAP_W   = NM_W + 1;
-  localparam logic [GAP_W-1:0] GAP_ONE = 1;
-
-  logic                  lanes_quiet;
-  logic                  lanes_quiet_q;
-  logic [GAP_W-1:0]      gap_q;
-  logic [SLOT_IDX_W-1:0] last_grant_q;
-  logic [SLOT_IDX_W-1:0] grant_slot;
-  logic [NM_W-1:0]       grant_nm;
+  logic [NUM_DEC_SLOTS-1:0] slot_lane_valid;
 
   always_comb begin
-    lanes_quiet = !(|release_grant) && !(|slot_flowing) && (gap_q <= GAP_ONE);
     for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-      if (|lane_valid[s]) begin
-        lanes_quiet = 1'b0;
-      end
+      slot_lane_valid[s] = |lane_valid[s];
     end
   end
 
-  always_comb begin
-    logic found;
-    found         = 1'b0;
-    grant_slot    = last_grant_q;
-    release_grant = '0;
-    for (int k = 1; k <= NUM_DEC_SLOTS; k++) begin
-      int candidate;
-      candidate = int'(last_grant_q) + k;
-      if (candidate >= NUM_DEC_SLOTS) begin
-        candidate = candidate - NUM_DEC_SLOTS;
-      end
-      if (!found && release_want[candidate]) begin
-        found      = 1'b1;
-        grant_slot = SLOT_IDX_W'(candidate);
-      end
-    end
-    if (found && lanes_quiet_q) begin
-      release_grant[grant_slot] = 1'b1;
-    end
-  end
-
-  assign grant_nm = stage_info_all[slot_frame[grant_slot]].cfg.nm;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lanes_quiet_q <= 1'b0;
-      gap_q         <= '0;
-      last_grant_q  <= '0;
-    end else begin
-      lanes_quiet_q <= lanes_quiet;
-      if (|release_grant) begin
-        gap_q        <= GAP_W'(grant_nm) + GAP_W'(grant_nm >> 2) - GAP_ONE;
-        last_grant_q <= grant_slot;
-      end else if (gap_q != '0) begin
-        gap_q <= gap_q - GAP_ONE;
-      end
-    end
-  end
+  spb_layer_admit u_admit (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frame_info      (stage_info_all),
+    .slot_frame      (slot_frame),
+    .release_want    (release_want),
+    .slot_flowing    (slot_flowing),
+    .slot_lane_valid (slot_lane_valid),
+    .release_grant   (release_grant)
+  );
 
   always_comb begin
     for (int s = 0; s < NUM_DEC_SLOTS; s++) begin

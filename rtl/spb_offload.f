@@ -48,6 +48,10 @@ rtl/spb_frame_table.sv
 rtl/spb_edge_fetch.sv
 rtl/spb_layer_issue.sv
 rtl/spb_layer_retire.sv
+rtl/spb_dec_hold.sv
+rtl/spb_layer_admit.sv
+rtl/spb_c2v_write.sv
+rtl/spb_former_write.sv
 rtl/spb_operand_gather.sv
 rtl/spb_dec_buf.sv
 rtl/spb_output.sv

@@ -53,6 +53,14 @@ module spb_layer_sched_checker
   input  logic            [NUM_LANES:0]                 mem_wr_done,
   input  logic            [NUM_LANES:0][WR_USER_W-1:0]  mem_wr_done_user,
   input  spb_edge_tag_t   [NUM_LANES-1:0]               c2v_tag,
+  input  logic            [NUM_LANES-1:0]               c2v_valid,
+  input  logic            [NUM_LANES-1:0]               c2v_found,
+
+  // Result routing
+  input  logic            [NUM_LANES-1:0]               dec_valid,
+  input  logic            [NUM_LANES-1:0]               dec_found,
+  input  logic            [NUM_LANES-1:0]               row_valid,
+  input  logic            [NUM_LANES-1:0]               row_found,
 
   // VN unit inputs
   input  logic            [NUM_LANES-1:0]               vn_valid,
@@ -74,6 +82,20 @@ module spb_layer_sched_checker
   input  logic            [AXIS_DW-1:0]                 bits_data,
   input  logic                                          bits_last
 );
+
+  // ---------------------------------------------------------------------------
+  // Result routing
+  // ---------------------------------------------------------------------------
+  // Every decision, row result and C2V message belongs to a frame that holds
+  // a slot, sealed or not
+  a_dec_slot: assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_valid & ~dec_found) == '0);
+
+  a_row_slot: assert property (@(posedge clk) disable iff (!rst_n)
+    (row_valid & ~row_found) == '0);
+
+  a_c2v_slot: assert property (@(posedge clk) disable iff (!rst_n)
+    (c2v_valid & ~c2v_found) == '0);
 
   // ---------------------------------------------------------------------------
   // Pending C2V writes per frame and edge

@@ -48,7 +48,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_edge_fetch.sv" -match "*'info_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/spb_layer_issue.sv" -match "*'info_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/spb_layer_retire.sv" -match "*'info_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/spb_layer_sched.sv" -match "*info'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_c2v_write.sv" -match "*info'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_former_write.sv" -match "*'chan_info'*"
 lint_off -rule UNUSEDSIGNAL -file "*/spb_frame_table.sv" -match "*'job_hdr'*"
+
+// Former write port
+// The write user field of the former port carries the frame only.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_former_write.sv" -match "*'mem_wr_done_user'*"
 
 // Scheduler observation points
 // The obs_ signals are read only by the bound checker and the testbench.

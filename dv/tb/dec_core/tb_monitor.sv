@@ -45,7 +45,7 @@ module tb_retire_monitor
   input logic [HOLD_SLOTS-1:0][ROWS_W-1:0]       rows_q,
   input logic [HOLD_SLOTS-1:0][ROWS_W-1:0]       row_cnt_q,
   input logic [HOLD_SLOTS-1:0][LAYER_EDGE_W-1:0] wr_cnt_q,
-  input logic                                   done,
+  input logic                                   old_done,
   input logic                                   stop_q,
   input logic [ROW_W-1:0]                       counter_q
 );
@@ -65,8 +65,8 @@ module tb_retire_monitor
     if (debug && retire_valid) $display("[%0d] %m retire %0d counter %0d", cycle, retire_seq, counter_q);
     if (debug && cycle % 2000 == 0)
       for (int h = 0; h < HOLD_SLOTS; h++)
-        $display("[%0d] %m hold %0d busy %0d closed %0d edges %0d dec %0d rows %0d/%0d wr %0d stop %0d done %0d",
-                 cycle, h, busy_q[h], closed_q[h], edges_q[h], dec_cnt_q[h], row_cnt_q[h], rows_q[h], wr_cnt_q[h], stop_q, done);
+        $display("[%0d] %m hold %0d busy %0d closed %0d edges %0d dec %0d rows %0d/%0d wr %0d stop %0d old done %0d",
+                 cycle, h, busy_q[h], closed_q[h], edges_q[h], dec_cnt_q[h], row_cnt_q[h], rows_q[h], wr_cnt_q[h], stop_q, old_done);
   end
 endmodule
 
@@ -94,7 +94,7 @@ bind spb_layer_retire tb_retire_monitor u_tb_monitor (
   .rows_q       (rows_q),
   .row_cnt_q    (row_cnt_q),
   .wr_cnt_q     (wr_cnt_q),
-  .done         (done),
+  .old_done     (old_done),
   .stop_q       (stop_q),
   .counter_q    (counter_q)
 );
