@@ -31,13 +31,16 @@ No    Modules                                     Builds       Function
 7     spb_cn_array, spb_fb_unit, spb_ecn          both         Check node array
 8     spb_vn_unit, spb_vn_engine                  both         Variable node steps
 9     spb_layer_sched, spb_msg_mem, spb_frame     both         Layered schedule, message memory
-      _table, spb_page_alloc, spb_edge_fetch
+      _table, spb_page_alloc, spb_edge_fetch,
+      spb_layer_issue, spb_layer_retire,
+      spb_layer_admit, spb_c2v_write,
+      spb_former_write, spb_dec_hold, spb_dec_buf
 10    spb_decision, spb_syndrome, spb_output      both         Decisions, row results, packing
 11    spb_encoder                                 Offload      Encoder
 ====  ==========================================  ===========  ======================================
 
-``spb_dec_core`` holds units 5 to 10. ``spb_ram`` wraps every RAM and ``spb_rst_sync``
-the reset synchronizer.
+``spb_dec_core`` holds units 5 to 10. ``spb_ram`` and ``spb_ram_1r1w`` wrap every RAM and
+``spb_rst_sync`` the reset synchronizer.
 
 2. Decoder Core
 ===============
@@ -154,8 +157,8 @@ message for a layer before it issues. At most four layers of a frame therefore
 wait for results, and eight hold slots keep decisions until retirement. A layer
 retires in order once all its rows are done. At retirement its decisions are compared
 with the frame's decision buffer and written into it, and its row results update the
-frame's consecutive-row counter. The decision buffer has eight banks (column mod 8) per
-frame, and the output stage reads it rather than the message memory.
+frame's consecutive-row counter. The output stage reads the decision buffer rather than
+the message memory (Section 4).
 
 A layer issued after the converging layer, or a layer of an aborted frame, is squashed.
 Its decisions and row results are dropped at retirement. Its C2V writes still land, but
@@ -230,8 +233,15 @@ Section 2.4 of the interface specification holds by construction.
 4. Memories
 ===========
 
-Every RAM is an ``spb_ram`` instance: one port, no write mask, registered read data one
-cycle after the request. Arrays above 4,096 bits correspond to ASAP7 fakeram macros.
+Every RAM is an ``spb_ram`` instance (one port) or an ``spb_ram_1r1w`` instance (one read
+and one write port). Neither has a write mask. Read data is registered and appears one
+cycle after the request, and every consumer registers it in that cycle, so no unit
+depends on a macro holding its output. A read of the address written in the same cycle
+is undefined and never happens. Arrays above 4,096 bits correspond to ASAP7 fakeram
+(one port) or fakeregfile (1R1W) macros, and smaller arrays are built from registers.
+
+The memories of the two builds are listed below. A memory is split into banks only
+where the banks are accessed in the same cycle.
 
 =====================  ==========================================  ===========================
 Memory                 Organization                                Macros
@@ -239,12 +249,30 @@ Memory                 Organization                                Macros
 Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7_256x256
 Profile edge tables    16 copies x 384 words x 256 bits            16 x (256x256 + 2 x 64x256)
 Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
+Decision hold          8 lanes x 256 words x 18 bits, 1R1W         16 x fakeregfile_128x64
+Decision buffers       4 frames x 8 banks x 128 words x 8 bits     registers
+Inverse tables         4 frames x 256 words x 8 bits               registers
+Lane queues            2 slots x 8 lanes x 8 words x 143 bits,     registers
+                       1R1W
+Column weights         2 slots x 6 words x 256 bits, 1R1W          registers
 =====================  ==========================================  ===========================
 
-The message memory is larger than the first estimate of about 1.3 Mbit because the
-largest frame within the profile limits (GF(64), N = 682, column weight 4, n_m = 32)
-needs 6,820 words on its own, and a frame of the test code must still be able to stage
-beside two large frames of 4,092 and 3,072 words.
+The banks have these reasons. Every lane hands in a decision in the same cycle, so the
+decision hold has one memory per lane, shared by the two slots. A frame belongs to the
+former, one slot or the output stage at a time, and all four work in the same cycle, so
+the decision buffers and inverse tables are kept per frame. Within a decision buffer the
+retirement walk reads one column while it writes back another, so the buffer has eight
+banks (column mod 8). Every lane can pop its own queue in the same cycle. The two slots can decode
+frames of different profiles, so each keeps the column weights of its own frame.
+
+The hazard masks are not copied. The edge fetch reads the mask word of each layer from
+the edge table, a few layers ahead of the layer's first edge.
+
+The message memory holds 8,192 words of 256 bits (2.1 Mbit), against about 1.3 Mbit in
+the statement of work. It is kept at this size because one frame of the largest profile
+within the limits (GF(64), N = 682, column weight 4, n_m = 32) needs
+(682 + 2,728) x 2 = 6,820 words (1.75 Mbit) on its own, and a frame of the test code
+must still be able to stage beside two large frames of 4,092 and 3,072 words.
 
 5. Encoder
 ==========

@@ -7,6 +7,7 @@ module tb_issue_monitor
   import spb_core_pkg::*;
 (
   input logic                 clk,
+  input logic                 rst_n,
   input logic                 layer_start,
   input logic [SEQ_G_W-1:0]   layer_seq,
   input logic [SEQ_G_W-1:0]   retired,
@@ -23,7 +24,8 @@ module tb_issue_monitor
   initial debug = $test$plusargs("trace");
   always @(posedge clk) begin
     cycle++;
-    if (layer_start) spb_tb_layer(0, $sformatf("%m"), int'(layer_seq));
+    // Events before the first reset edge carry random initial values
+    if (rst_n && layer_start) spb_tb_layer(0, $sformatf("%m"), int'(layer_seq));
     if (debug && layer_start) $display("[%0d] %m issue layer %0d (iter %0d layer %0d) retired %0d written %b mask %b",
                                        cycle, layer_seq, edge_in.iter, edge_in.layer, retired, hold_written, edge_in.mask);
     if (debug && cycle % 2000 == 0) $display("[%0d] %m edge_valid %0d ready %0d mid %0d stop %0d lane %0d pos %0d seq %0d retired %0d written %b mask %b",
@@ -36,6 +38,7 @@ module tb_retire_monitor
   import spb_core_pkg::*;
 (
   input logic                                   clk,
+  input logic                                   rst_n,
   input logic                                   retire_valid,
   input logic [SEQ_G_W-1:0]                     retire_seq,
   input logic [HOLD_SLOTS-1:0]                   busy_q,
@@ -56,10 +59,10 @@ module tb_retire_monitor
   initial debug = $test$plusargs("trace");
   always @(posedge clk) begin
     cycle++;
-    if (retire_valid) spb_tb_layer(2, $sformatf("%m"), int'(retire_seq));
+    if (rst_n && retire_valid) spb_tb_layer(2, $sformatf("%m"), int'(retire_seq));
     for (int h = 0; h < HOLD_SLOTS; h++) begin
       automatic bit c = busy_q[h] && closed_q[h] && dec_cnt_q[h] == edges_q[h] && row_cnt_q[h] == rows_q[h] && wr_cnt_q[h] == edges_q[h];
-      if (c && !complete_q[h]) spb_tb_layer(1, $sformatf("%m"), h);
+      if (rst_n && c && !complete_q[h]) spb_tb_layer(1, $sformatf("%m"), h);
       complete_q[h] = c;
     end
     if (debug && retire_valid) $display("[%0d] %m retire %0d counter %0d", cycle, retire_seq, counter_q);
@@ -72,6 +75,7 @@ endmodule
 
 bind spb_layer_issue tb_issue_monitor u_tb_monitor (
   .clk          (clk),
+  .rst_n        (rst_n),
   .layer_start  (layer_start),
   .layer_seq    (layer_seq),
   .retired      (retired),
@@ -85,6 +89,7 @@ bind spb_layer_issue tb_issue_monitor u_tb_monitor (
 
 bind spb_layer_retire tb_retire_monitor u_tb_monitor (
   .clk          (clk),
+  .rst_n        (rst_n),
   .retire_valid (retire_valid),
   .retire_seq   (retire_seq),
   .busy_q       (busy_q),
