@@ -134,8 +134,8 @@ once, every frame running all ten iterations, and the maximum misses the require
 Measure                                Cycles
 =====================================  ==========
 Layer latency, average                 128.8
-Layer latency, maximum                 152
-Codeword interval, average             2,995
+Layer latency, maximum                 153
+Codeword interval, average             2,984
 =====================================  ==========
 
 For lanes 0 and 7 the average time from issue to the last C2V message is about 108
