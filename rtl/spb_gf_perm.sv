@@ -24,6 +24,9 @@ module spb_gf_perm
   output logic [TAG_BITS-1:0] out_tag
 );
 
+  localparam int M_SMALL = 6;
+  localparam int M_LARGE = 8;
+
   // ---------------------------------------------------------------------------
   // Stage 1: request
   // ---------------------------------------------------------------------------
@@ -57,22 +60,41 @@ module spb_gf_perm
   end
 
   // ---------------------------------------------------------------------------
-  // Entry multipliers
+  // Coefficient times the powers of x
+  // ---------------------------------------------------------------------------
+  // Computed once per message, so that every entry product below is a plain
+  // AND-XOR of these eight symbols.
+  logic [SYM_W-1:0] coef_power [SYM_W];
+
+  always_comb begin
+    coef_power[0] = req_gf256_q1 ? req_coef_q1 : {2'b00, req_coef_q1[M_SMALL-1:0]};
+    for (int k = 1; k < SYM_W; k++) begin
+      if (req_gf256_q1) begin
+        coef_power[k] = {coef_power[k-1][M_LARGE-2:0], 1'b0}
+                      ^ (coef_power[k-1][M_LARGE-1] ? req_poly_q1[M_LARGE-1:0] : '0);
+      end else begin
+        coef_power[k] = {2'b00, coef_power[k-1][M_SMALL-2:0], 1'b0}
+                      ^ (coef_power[k-1][M_SMALL-1] ? {2'b00, req_poly_q1[M_SMALL-1:0]} : '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry products
   // ---------------------------------------------------------------------------
   spb_msg_t product_msg;
 
-  assign product_msg.comp = req_msg_q1.comp;
-
-  for (genvar k = 0; k < NM_MAX; k++) begin : g_entry
-    assign product_msg.entry[k].cost = req_msg_q1.entry[k].cost;
-
-    spb_gf_mul u_mul (
-      .gf256   (req_gf256_q1),
-      .poly    (req_poly_q1),
-      .a       (req_msg_q1.entry[k].sym),
-      .b       (req_coef_q1),
-      .product (product_msg.entry[k].sym)
-    );
+  always_comb begin
+    product_msg.comp = req_msg_q1.comp;
+    for (int e = 0; e < NM_MAX; e++) begin
+      logic [SYM_W-1:0] sym;
+      sym = req_gf256_q1 ? req_msg_q1.entry[e].sym : {2'b00, req_msg_q1.entry[e].sym[M_SMALL-1:0]};
+      product_msg.entry[e].cost = req_msg_q1.entry[e].cost;
+      product_msg.entry[e].sym  = '0;
+      for (int b = 0; b < SYM_W; b++) begin
+        product_msg.entry[e].sym ^= sym[b] ? coef_power[b] : '0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -1,5 +1,4 @@
 rtl/spb_pkg.sv
-rtl/spb_gf_mul.sv
 rtl/spb_gf_perm.sv
 dv/checkers/spb_check_pkg.sv
 dv/checkers/spb_gf_perm_checker.sv
