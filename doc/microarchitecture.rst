@@ -80,8 +80,9 @@ antilog tables of the frame's polynomial in q - 1 cycles while it already takes 
 combined LLR stream, then sends the frame's inverse table as (a, inverse) pairs in
 ascending order of a. It turns the LLR stream into channel messages at eight symbols
 in parallel, one symbol per lane every n_m + 1 cycles. A shared front end computes the
-hard bits, the half costs and the two sorted half lists at one symbol per cycle, and
-each lane runs the pop-push sorter. It writes each channel message to
+hard bits, the half costs and the sorted half lists of one half symbol per cycle, so
+it delivers a symbol every two cycles, which is about the rate at which the lanes take
+them at n_m = 16. Each lane runs the pop-push sorter. It writes each channel message to
 the message memory and entry 0's symbol to the frame's decision buffer as the initial
 decision. A staged frame enters a decoding slot as soon as one is free or sealed
 (Section 2.4).

@@ -2,8 +2,9 @@
 // spb_former_front.sv : former front end, LLRs to sorted half lists
 // =============================================================================
 
-// One front end serves the eight lanes, which together take fewer than one
-// symbol per cycle. Every stage moves on one enable.
+// One front end serves the eight lanes, which together take at most about one
+// symbol every two cycles, so it sorts one half symbol per cycle. Every stage
+// moves on one enable.
 module spb_former_front
   import spb_pkg::*;
   import spb_former_pkg::*;
@@ -37,10 +38,7 @@ module spb_former_front
   output logic                                input_abort
 );
 
-  localparam int HALVES     = 2;
   localparam int SORT_DEPTH = 4;
-  localparam int LOW        = 0;
-  localparam int HIGH       = 1;
 
   typedef logic [HALF_BITS-1:0][LLR_W-1:0]      half_llr_t;
   typedef logic [HALF_BITS-1:0][MAG_W-1:0]      half_mag_t;
@@ -48,7 +46,15 @@ module spb_former_front
   typedef logic [HALF_BITS-1:0]                 half_hard_t;
   typedef logic [HALF_SIZE-1:0][HALF_KEY_W-1:0] half_keys_t;
 
+  // One item per cycle goes down the pipeline, the low half of a symbol and
+  // then its high half, so one sorter serves both halves.
+  typedef struct packed {
+    logic             high;
+    spb_former_meta_t meta;
+  } item_t;
+
   logic advance;
+  logic gear_advance;
 
   assign advance = !sym_valid || sym_ready;
 
@@ -58,6 +64,10 @@ module spb_former_front
   logic                                gear_valid_q0;
   spb_former_meta_t                    gear_meta_q0;
   logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] gear_llr_q0;
+  logic                                gear_high_q0;
+
+  // The gearbox holds its symbol while the low half goes down
+  assign gear_advance = advance && (!gear_valid_q0 || gear_high_q0);
 
   spb_former_gearbox u_gearbox (
     .clk          (clk),
@@ -74,13 +84,21 @@ module spb_former_front
     .llr_data     (llr_data),
     .llr_last     (llr_last),
     .llr_abort    (llr_abort),
-    .advance      (advance),
+    .advance      (gear_advance),
     .sym_valid    (gear_valid_q0),
     .sym_meta     (gear_meta_q0),
     .sym_llr      (gear_llr_q0),
     .input_busy   (input_busy),
     .input_abort  (input_abort)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_high_q0 <= 1'b0;
+    end else if (advance && gear_valid_q0) begin
+      gear_high_q0 <= !gear_high_q0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Hard bits and magnitudes
@@ -98,31 +116,32 @@ module spb_former_front
     return ~low + MAG_W'(1'b1);
   endfunction
 
-  half_llr_t        [HALVES-1:0] split;
-  logic                          valid_q1;
-  spb_former_meta_t              meta_q1;
-  half_mag_t        [HALVES-1:0] mag_q1;
-  half_hard_t       [HALVES-1:0] hard_q1;
+  half_llr_t  half_llr;
+  item_t      item_q0;
+  logic       valid_q1;
+  item_t      item_q1;
+  half_mag_t  mag_q1;
+  half_hard_t hard_q1;
+
+  assign item_q0.high = gear_high_q0;
+  assign item_q0.meta = gear_meta_q0;
 
   always_comb begin
-    split = '0;
-    if (gear_meta_q0.gf256) begin
-      split[LOW]  = gear_llr_q0[3:0];
-      split[HIGH] = gear_llr_q0[7:4];
-    end else begin
-      split[LOW][2:0]  = gear_llr_q0[2:0];
-      split[HIGH][2:0] = gear_llr_q0[5:3];
-    end
+    half_llr = '0;
+    case ({gear_meta_q0.gf256, gear_high_q0})
+      2'b11:   half_llr      = gear_llr_q0[7:4];
+      2'b10:   half_llr      = gear_llr_q0[3:0];
+      2'b01:   half_llr[2:0] = gear_llr_q0[5:3];
+      default: half_llr[2:0] = gear_llr_q0[2:0];
+    endcase
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      meta_q1 <= gear_meta_q0;
-      for (int h = 0; h < HALVES; h++) begin
-        for (int b = 0; b < HALF_BITS; b++) begin
-          mag_q1[h][b]  <= magnitude(split[h][b]);
-          hard_q1[h][b] <= split[h][b][LLR_W-1];
-        end
+      item_q1 <= item_q0;
+      for (int b = 0; b < HALF_BITS; b++) begin
+        mag_q1[b]  <= magnitude(half_llr[b]);
+        hard_q1[b] <= half_llr[b][LLR_W-1];
       end
     end
   end
@@ -130,21 +149,19 @@ module spb_former_front
   // ---------------------------------------------------------------------------
   // Bit-pair sums
   // ---------------------------------------------------------------------------
-  logic                          valid_q2;
-  spb_former_meta_t              meta_q2;
-  half_mag_t        [HALVES-1:0] mag_q2;
-  half_hard_t       [HALVES-1:0] hard_q2;
-  half_pair_t       [HALVES-1:0] pair_q2;
+  logic       valid_q2;
+  item_t      item_q2;
+  half_mag_t  mag_q2;
+  half_hard_t hard_q2;
+  half_pair_t pair_q2;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      meta_q2 <= meta_q1;
-      mag_q2  <= mag_q1;
-      hard_q2 <= hard_q1;
-      for (int h = 0; h < HALVES; h++) begin
-        pair_q2[h][0] <= {1'b0, mag_q1[h][0]} + {1'b0, mag_q1[h][1]};
-        pair_q2[h][1] <= {1'b0, mag_q1[h][2]} + {1'b0, mag_q1[h][3]};
-      end
+      item_q2    <= item_q1;
+      mag_q2     <= mag_q1;
+      hard_q2    <= hard_q1;
+      pair_q2[0] <= {1'b0, mag_q1[0]} + {1'b0, mag_q1[1]};
+      pair_q2[1] <= {1'b0, mag_q1[2]} + {1'b0, mag_q1[3]};
     end
   end
 
@@ -161,51 +178,66 @@ module spb_former_front
     endcase
   endfunction
 
-  logic                          valid_q3;
-  spb_former_meta_t              meta_q3;
-  half_keys_t       [HALVES-1:0] key_q3;
+  logic       valid_q3;
+  item_t      item_q3;
+  half_keys_t key_q3;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      meta_q3 <= meta_q2;
-      for (int h = 0; h < HALVES; h++) begin
-        for (int v = 0; v < HALF_SIZE; v++) begin
-          logic [HALF_BITS-1:0] flips;
-          flips = HALF_BITS'(unsigned'(v)) ^ hard_q2[h];
-          key_q3[h][v][HALF_COST_W-1:0] <=
-              {1'b0, pair_cost(flips[1:0], mag_q2[h][0], mag_q2[h][1], pair_q2[h][0])}
-            + {1'b0, pair_cost(flips[3:2], mag_q2[h][2], mag_q2[h][3], pair_q2[h][1])};
-          key_q3[h][v][HALF_COST_W] <= !meta_q2.gf256 && v >= (HALF_SIZE / 2);
-        end
+      item_q3 <= item_q2;
+      for (int v = 0; v < HALF_SIZE; v++) begin
+        logic [HALF_BITS-1:0] flips;
+        flips = HALF_BITS'(unsigned'(v)) ^ hard_q2;
+        key_q3[v][HALF_COST_W-1:0] <=
+            {1'b0, pair_cost(flips[1:0], mag_q2[0], mag_q2[1], pair_q2[0])}
+          + {1'b0, pair_cost(flips[3:2], mag_q2[2], mag_q2[3], pair_q2[1])};
+        key_q3[v][HALF_COST_W] <= !item_q2.meta.gf256 && v >= (HALF_SIZE / 2);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Half sorts
+  // Half sort, both halves in turn
   // ---------------------------------------------------------------------------
-  spb_half_cost_t [HALVES-1:0][HALF_SIZE-1:0] sorted_cost;
-  spb_half_t      [HALVES-1:0][HALF_SIZE-1:0] sorted_value;
+  spb_half_cost_t [HALF_SIZE-1:0] sorted_cost;
+  spb_half_t      [HALF_SIZE-1:0] sorted_value;
 
-  for (genvar h = 0; h < HALVES; h++) begin : g_sort
-    spb_former_half_sort u_sort (
-      .clk          (clk),
-      .advance      (advance),
-      .key          (key_q3[h]),
-      .sorted_cost  (sorted_cost[h]),
-      .sorted_value (sorted_value[h])
-    );
-  end
+  spb_former_half_sort u_sort (
+    .clk          (clk),
+    .advance      (advance),
+    .key          (key_q3),
+    .sorted_cost  (sorted_cost),
+    .sorted_value (sorted_value)
+  );
 
-  spb_former_meta_t [SORT_DEPTH-1:0] meta_sort_q;
-  logic             [SORT_DEPTH-1:0] valid_sort_q;
+  logic  [SORT_DEPTH-1:0] valid_sort_q;
+  item_t [SORT_DEPTH-1:0] item_sort_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      meta_sort_q[0] <= meta_q3;
-      for (int d = 1; d < SORT_DEPTH; d++) begin
-        meta_sort_q[d] <= meta_sort_q[d - 1];
-      end
+      item_sort_q <= {item_sort_q[SORT_DEPTH-2:0], item_q3};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Low half held for its high half
+  // ---------------------------------------------------------------------------
+  logic                           sort_valid;
+  item_t                          sort_out;
+  logic                           low_take;
+  logic                           high_take;
+  spb_half_cost_t [HALF_SIZE-1:0] low_cost_q;
+  spb_half_t      [HALF_SIZE-1:0] low_value_q;
+
+  assign sort_valid = valid_sort_q[SORT_DEPTH-1];
+  assign sort_out   = item_sort_q[SORT_DEPTH-1];
+  assign low_take   = advance && sort_valid && !sort_out.high;
+  assign high_take  = advance && sort_valid && sort_out.high;
+
+  always_ff @(posedge clk) begin
+    if (low_take) begin
+      low_cost_q  <= sorted_cost;
+      low_value_q <= sorted_value;
     end
   end
 
@@ -213,15 +245,15 @@ module spb_former_front
   // Load costs
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (advance) begin
-      sym.meta       <= meta_sort_q[SORT_DEPTH-1];
-      sym.low_cost   <= sorted_cost[LOW];
-      sym.low_value  <= sorted_value[LOW];
-      sym.high_cost  <= sorted_cost[HIGH];
-      sym.high_value <= sorted_value[HIGH];
+    if (high_take) begin
+      sym.meta       <= sort_out.meta;
+      sym.low_cost   <= low_cost_q;
+      sym.low_value  <= low_value_q;
+      sym.high_cost  <= sorted_cost;
+      sym.high_value <= sorted_value;
       for (int i = 0; i < HALF_SIZE; i++) begin
-        sym.first_cost[i]  <= {1'b0, sorted_cost[LOW][i]} + {1'b0, sorted_cost[HIGH][0]};
-        sym.second_cost[i] <= {1'b0, sorted_cost[LOW][i]} + {1'b0, sorted_cost[HIGH][1]};
+        sym.first_cost[i]  <= {1'b0, low_cost_q[i]} + {1'b0, sorted_cost[0]};
+        sym.second_cost[i] <= {1'b0, low_cost_q[i]} + {1'b0, sorted_cost[1]};
       end
     end
   end
@@ -241,7 +273,7 @@ module spb_former_front
       valid_q2     <= valid_q1;
       valid_q3     <= valid_q2;
       valid_sort_q <= {valid_sort_q[SORT_DEPTH-2:0], valid_q3};
-      sym_valid    <= valid_sort_q[SORT_DEPTH-1];
+      sym_valid    <= sort_valid && sort_out.high;
     end
   end
 
