@@ -351,24 +351,27 @@ module spb_dec_core
       .out_ready (u_fork_ready)
     );
 
-    logic     dq_valid;
-    logic     dq_pop;
-    spb_msg_t dq_msg;
+    // Decision queue in RAM, U entries and compensation
+    logic             dq_valid;
+    logic             dq_pop;
+    logic [MSG_W-1:0] dq_bits;
+    spb_msg_t         dq_msg;
 
-    spb_core_fifo #(
-      .T     (spb_msg_t),
+    spb_core_ram_fifo #(
+      .WIDTH (MSG_W),
       .DEPTH (DQ_DEPTH)
     ) u_decision_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (1'b0),
       .push_valid (u_fork_valid[1]),
       .push_ready (u_fork_ready[1]),
       .push_data  (u_msg),
       .pop_valid  (dq_valid),
       .pop_ready  (dq_pop),
-      .pop_data   (dq_msg)
+      .pop_data   (dq_bits)
     );
+
+    assign dq_msg = spb_msg_t'(dq_bits);
 
     // Multiply before the check node
     logic              u_gf256;

@@ -20,6 +20,7 @@ rtl/spb_inline_seq.sv
 rtl/spb_out_packet.sv
 rtl/spb_inline_io.sv
 rtl/spb_core_fifo.sv
+rtl/spb_core_ram_fifo.sv
 rtl/spb_core_fork.sv
 rtl/spb_gf_mul.sv
 rtl/spb_gf_tables.sv

@@ -23,6 +23,7 @@ rtl/spb_offload_seq.sv
 rtl/spb_offload_cpl.sv
 rtl/spb_offload_io.sv
 rtl/spb_core_fifo.sv
+rtl/spb_core_ram_fifo.sv
 rtl/spb_core_fork.sv
 rtl/spb_gf_mul.sv
 rtl/spb_gf_tables.sv

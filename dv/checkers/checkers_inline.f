@@ -25,3 +25,5 @@ dv/checkers/spb_ecn_checker.sv
 dv/checkers/spb_ecn_bind.sv
 dv/checkers/spb_syndrome_checker.sv
 dv/checkers/spb_syndrome_bind.sv
+dv/checkers/spb_core_ram_fifo_checker.sv
+dv/checkers/spb_core_ram_fifo_bind.sv

@@ -36,6 +36,8 @@ dv/checkers/spb_ecn_sorter_out_checker.sv
 dv/checkers/spb_ecn_sorter_out_bind.sv
 dv/checkers/spb_syndrome_checker.sv
 dv/checkers/spb_syndrome_bind.sv
+dv/checkers/spb_core_ram_fifo_checker.sv
+dv/checkers/spb_core_ram_fifo_bind.sv
 dv/checkers/spb_msg_mem_checker.sv
 dv/checkers/spb_msg_mem_bind.sv
 dv/checkers/spb_edge_fetch_checker.sv

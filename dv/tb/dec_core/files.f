@@ -3,7 +3,9 @@ rtl/spb_core_pkg.sv
 rtl/spb_former_pkg.sv
 rtl/spb_cn_pkg.sv
 rtl/spb_ram.sv
+rtl/spb_ram_1r1w.sv
 rtl/spb_core_fifo.sv
+rtl/spb_core_ram_fifo.sv
 rtl/spb_core_fork.sv
 rtl/spb_gf_mul.sv
 rtl/spb_gf_tables.sv
@@ -43,3 +45,5 @@ dv/checkers/spb_msg_mem_checker.sv
 dv/checkers/spb_msg_mem_bind.sv
 dv/checkers/spb_edge_fetch_checker.sv
 dv/checkers/spb_edge_fetch_bind.sv
+dv/checkers/spb_core_ram_fifo_checker.sv
+dv/checkers/spb_core_ram_fifo_bind.sv
