@@ -34,7 +34,7 @@ module spb_gf_perm
   spb_msg_t            req_msg_q1;
   logic [SYM_W-1:0]    req_coef_q1;
   logic                req_gf256_q1;
-  logic [POLY_W-1:0]   req_poly_q1;
+  logic [SYM_W-1:0]    req_poly_q1;
   logic [TAG_BITS-1:0] req_tag_q1;
   logic                req_advance;
 
@@ -54,7 +54,7 @@ module spb_gf_perm
       req_msg_q1   <= in_msg;
       req_coef_q1  <= in_coef;
       req_gf256_q1 <= in_gf256;
-      req_poly_q1  <= in_poly;
+      req_poly_q1  <= in_poly[SYM_W-1:0];
       req_tag_q1   <= in_tag;
     end
   end

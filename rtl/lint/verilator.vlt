@@ -9,10 +9,11 @@
 // every build leaves some of its parameters unused.
 lint_off -rule UNUSEDPARAM -file "*/spb_pkg.sv"
 
-// GF multiplier
+// GF multiplier and permutation
 // The leading coefficient of the field polynomial follows from the field size,
-// so bit 8 of the polynomial port is never read.
+// so bit 8 of their polynomial ports is never read.
 lint_off -rule UNUSEDSIGNAL -file "*/spb_gf_mul.sv" -match "*'poly'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_gf_perm.sv" -match "*'in_poly'*"
 
 // Engine configuration
 // The engines take the whole engine configuration and read only the fields
