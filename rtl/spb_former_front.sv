@@ -215,7 +215,10 @@ module spb_former_front
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      item_sort_q <= {item_sort_q[SORT_DEPTH-2:0], item_q3};
+      item_sort_q[0] <= item_q3;
+      for (int d = 1; d < SORT_DEPTH; d++) begin
+        item_sort_q[d] <= item_sort_q[d - 1];
+      end
     end
   end
 
