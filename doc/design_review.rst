@@ -113,5 +113,11 @@ this, and is not designed yet.
 
 The core holds four frames, and a finished frame keeps its frame until its result
 leaves in job order. Behind a long GF(256) frame, a later job can therefore wait for
-acceptance, and the check node array then idles for about 700 cycles at that code change
-even though the code-change test stays within 64 cycles.
+acceptance. In dec_core_code_switch_long (a GF(256) frame of N = 512, four test-code
+frames and a second GF(256) frame, all running ten iterations) the check node array idles
+for about 1,500 cycles at the last code change, against a limit of 64, so the test is
+listed as a known failure. Releasing a frame when its output starts does not help here,
+because the finished frames wait behind the long frame's output and the next frame's
+staging writes the same decision buffer. The fix needs more frame identifiers, which
+widens the frame field of the 64-bit edge tag, or a result store between the frame table
+and the output stage.

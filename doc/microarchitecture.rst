@@ -50,6 +50,17 @@ staging in the former, two decoding, and one whose output is being read. A frame
 the job record, the header of its profile copy, its message pages and its decision
 buffer.
 
+A frame keeps its identifier from the acceptance of its job until its result and
+information bits have left the output stage, and it keeps its pages for the same time.
+Results leave in job order, so a frame that finishes behind a longer frame keeps its
+identifier while it waits. Behind one long frame (a GF(256) frame of N = 512 running ten
+iterations, for example), three finished test-code frames hold every other identifier.
+The next job is then accepted and staged only after the long frame's output, and the
+check node array idles for the staging time of that job at the code change, about 1,500
+cycles for a test-code frame followed by a GF(256) frame. Two frames whose pages add up
+to more than 32 cannot overlap either, so the second one stages only after the first
+one's output has left.
+
 The message memory has 8 banks of 1,024 words of 256 bits, 8,192 words in all, in 32
 pages of 256 words. Word address bits 2:0 select the bank. A frame needs (N + E).w words,
 with w = 1 for n_m up to 16 and w = 2 above, rounded up to whole pages. Pages are handed
@@ -105,7 +116,7 @@ following stages:
 
 1. VN unit: U(c, v) from the channel message and up to three sibling messages.
 2. GF permutation: symbols of U multiplied by h(c, v). U itself waits in the lane's
-   decision queue.
+   decision queue (32 messages in a one-read one-write RAM, two output registers).
 3. FB unit: a row of degree dc in, dc C2V messages out (check domain), in edge order.
 4. GF permutation: symbols divided by h(c, v).
 5. Decision: the decision symbol from U and the new C2V message, the C2V write to the
@@ -231,8 +242,10 @@ Section 2.4 of the interface specification holds by construction.
 4. Memories
 ===========
 
-Every RAM is an ``spb_ram`` instance: one port, no write mask, registered read data one
-cycle after the request. Arrays above 4,096 bits correspond to ASAP7 fakeram macros.
+Every RAM is an ``spb_ram`` instance (one port) or an ``spb_ram_1r1w`` instance (one read
+and one write port), without write mask and with registered read data one cycle after
+the request. Arrays above 4,096 bits correspond to ASAP7 fakeram macros (one port) or
+fakeregfile macros (one read and one write port).
 
 =====================  ==========================================  ===========================
 Memory                 Organization                                Macros
@@ -240,6 +253,7 @@ Memory                 Organization                                Macros
 Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7_256x256
 Profile edge tables    16 copies x 384 words x 256 bits            16 x (256x256 + 2 x 64x256)
 Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
+Decision queues        8 lanes x 32 messages x 487 bits            8 x 8 x fakeregfile_64x64
 =====================  ==========================================  ===========================
 
 The message memory is larger than the first estimate of about 1.3 Mbit because the
