@@ -142,9 +142,9 @@ once, every frame running all ten iterations, and the maximum misses the require
 =====================================  ==========
 Measure                                Cycles
 =====================================  ==========
-Layer latency, average                 128.8
+Layer latency, average                 128.9
 Layer latency, maximum                 152
-Codeword interval, average             2,995
+Codeword interval, average             2,991
 =====================================  ==========
 
 For lanes 0 and 7 the average time from issue to the last C2V message is about 108
