@@ -53,6 +53,17 @@ staging in the former, two decoding, and one whose output is being read. A frame
 the job record, the header of its profile copy, its message pages and its decision
 buffer.
 
+A frame keeps its identifier from the acceptance of its job until its result and
+information bits have left the output stage, and it keeps its pages for the same time.
+Results leave in job order, so a frame that finishes behind a longer frame keeps its
+identifier while it waits. Behind one long frame (a GF(256) frame of N = 512 running ten
+iterations, for example), three finished test-code frames hold every other identifier.
+The next job is then accepted and staged only after the long frame's output, and the
+check node array idles for the staging time of that job at the code change, about 1,500
+cycles for a test-code frame followed by a GF(256) frame. Two frames whose pages add up
+to more than 32 cannot overlap either, so the second one stages only after the first
+one's output has left.
+
 The message memory has 8 banks of 1,024 words of 256 bits, 8,192 words in all, in 32
 pages of 256 words. Word address bits 2:0 select the bank. A frame needs (N + E).w words,
 with w = 1 for n_m up to 16 and w = 2 above, rounded up to whole pages. Pages are handed
@@ -83,8 +94,9 @@ antilog tables of the frame's polynomial in q - 1 cycles while it already takes 
 combined LLR stream, then sends the frame's inverse table as (a, inverse) pairs in
 ascending order of a. It turns the LLR stream into channel messages at eight symbols
 in parallel, one symbol per lane every n_m + 1 cycles. A shared front end computes the
-hard bits, the half costs and the two sorted half lists at one symbol per cycle, and
-each lane runs the pop-push sorter. It writes each channel message to
+hard bits, the half costs and the sorted half lists of one half symbol per cycle, so
+it delivers a symbol every two cycles, which is about the rate at which the lanes take
+them at n_m = 16. Each lane runs the pop-push sorter. It writes each channel message to
 the message memory and entry 0's symbol to the frame's decision buffer as the initial
 decision. A staged frame enters a decoding slot as soon as one is free or sealed
 (Section 2.4).
@@ -107,7 +119,7 @@ following stages:
 
 1. VN unit: U(c, v) from the channel message and up to three sibling messages.
 2. GF permutation: symbols of U multiplied by h(c, v). U itself waits in the lane's
-   decision queue.
+   decision queue (32 messages in a one-read one-write RAM, two output registers).
 3. FB unit: a row of degree dc in, dc C2V messages out (check domain), in edge order.
 4. GF permutation: symbols divided by h(c, v).
 5. Decision: the decision symbol from U and the new C2V message, the C2V write to the
@@ -255,6 +267,7 @@ Inverse tables         4 frames x 256 words x 8 bits               registers
 Lane queues            2 slots x 8 lanes x 8 words x 143 bits,     registers
                        1R1W
 Column weights         2 slots x 6 words x 256 bits, 1R1W          registers
+Decision queues        8 lanes x 32 messages x 487 bits, 1R1W      8 x 8 x fakeregfile_64x64
 =====================  ==========================================  ===========================
 
 The banks have these reasons. Every lane hands in a decision in the same cycle, so the

@@ -351,17 +351,17 @@ module spb_dec_core
       .out_ready (u_fork_ready)
     );
 
+    // Decision queue in RAM, U entries and compensation
     logic     dq_valid;
     logic     dq_pop;
     spb_msg_t dq_msg;
 
-    spb_core_fifo #(
+    spb_core_ram_fifo #(
       .T     (spb_msg_t),
       .DEPTH (DQ_DEPTH)
     ) u_decision_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (1'b0),
       .push_valid (u_fork_valid[1]),
       .push_ready (u_fork_ready[1]),
       .push_data  (u_msg),

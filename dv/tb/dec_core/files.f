@@ -49,3 +49,5 @@ dv/checkers/spb_msg_mem_checker.sv
 dv/checkers/spb_msg_mem_bind.sv
 dv/checkers/spb_edge_fetch_checker.sv
 dv/checkers/spb_edge_fetch_bind.sv
+dv/checkers/spb_core_ram_fifo_checker.sv
+dv/checkers/spb_core_ram_fifo_bind.sv
