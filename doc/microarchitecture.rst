@@ -230,8 +230,9 @@ Section 2.4 of the interface specification holds by construction.
 4. Memories
 ===========
 
-Every RAM is an ``spb_ram`` instance: one port, no write mask, registered read data one
-cycle after the request. Arrays above 4,096 bits correspond to ASAP7 fakeram macros.
+Every RAM is an ``spb_ram`` instance (one port) or an ``spb_ram_1r1w`` instance (one read
+and one write port), without write mask, with registered read data one cycle after the
+request. Arrays above 4,096 bits correspond to ASAP7 fakeram and fakeregfile macros.
 
 =====================  ==========================================  ===========================
 Memory                 Organization                                Macros
@@ -239,6 +240,9 @@ Memory                 Organization                                Macros
 Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7_256x256
 Profile edge tables    16 copies x 384 words x 256 bits            16 x (256x256 + 2 x 64x256)
 Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
+DMA LLR read buffer    128 beats x 129 bits, 1R1W                  3 x fakeregfile_128x64
+DMA HARQ read buffer   64 beats x 129 bits, 1R1W                   3 x fakeregfile_64x64
+DMA write buffer       34 beats x 128 bits, 1R1W                   2 x fakeregfile_64x64
 =====================  ==========================================  ===========================
 
 The message memory is larger than the first estimate of about 1.3 Mbit because the
@@ -307,3 +311,48 @@ cycles in the solve pass, so the weight-2 columns of the E2RC structure take one
 each. A test-code job takes 703 cycles back to back. The field tables are rebuilt only
 when a job's field or polynomial differs from the previous job's, which adds about 30
 cycles for GF(64) and about 210 for GF(256).
+
+6. DMA
+======
+
+The DMA issues every burst with ID 0, so read data and write responses return in request
+order and order queues route them to their channels. It keeps at most eight reads and
+eight writes outstanding. Read data and write responses are always accepted, so an error
+response never stalls the bus.
+
+6.1 Read buffers
+----------------
+
+A read channel requests a burst only while its buffer has room for every beat of it, so
+credits are counted in beats. The channels and their buffers are listed below.
+
+=================  =======  ============================================================
+Channel            Beats    Use
+=================  =======  ============================================================
+LLR input          128      Eight 16-beat bursts, so one job's input can fill every read
+HARQ buffer        64       Half of the reads while a job combines with its old buffer
+Descriptor         4        Two-beat descriptor fetches
+=================  =======  ============================================================
+
+Each channel has its own RAM because rate recovery reads the LLR and HARQ channels in
+the same cycle. A beat goes from the RAM into a two-entry stage of flops that feeds the
+realigner, which turns 16-byte beats at any byte offset into the 8-byte stream.
+
+6.2 Write buffer
+----------------
+
+The three write channels (HARQ write-back, output, completion records) share one 1R1W
+RAM with regions of 16, 16 and 2 beats, since a completion record is one beat. Each
+channel packs its 8-byte stream into 16-byte beats and stages one beat for the write
+port, which the channels share round robin. A write burst is requested once all of its
+beats are in the RAM. The write data channel reads the beats of each burst in AW order
+into a two-entry stage of flops, ahead of the W handshake.
+
+6.3 Reset and idle
+------------------
+
+RREADY and BREADY are driven by a copy of the reset synchronizer that is reset by the
+block's rst_n, so they rise on the same edge as the synchronized reset. The DMA reports
+idle, one cycle late, when no channel has a command and no read, write or W beat is owed
+on AXI, and STATUS.IDLE includes it.
+

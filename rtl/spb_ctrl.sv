@@ -33,6 +33,7 @@ module spb_ctrl
   input  logic                                   completed_inc,
   input  logic                                   error_info_valid,
   input  logic [4:0]                             error_info,
+  input  logic                                   io_idle,
 
   // Ring register bus
   output spb_rbus_req_t                          ring_rbus_req,
@@ -89,7 +90,7 @@ module spb_ctrl
     .apb_pslverr       (apb_pslverr),
     .ctrl_enable       (ctrl_enable),
     .status_in_flight  (jobs_in_flight_q),
-    .status_idle       (core_idle && prof_idle),
+    .status_idle       (core_idle && prof_idle && io_idle),
     .irq_evt           (irq_evt),
     .shadow_free_evt   (shadow_free_evt),
     .validate_done_evt (validate_done_evt),

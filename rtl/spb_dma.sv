@@ -5,19 +5,21 @@
 // Every read and write uses ID 0, so data and responses return in request
 // order and small order queues route them to their channels. Read data and
 // write responses are always accepted, so an error never stalls the bus.
+// Write beats of every channel wait in one RAM with a region per channel.
 module spb_dma
   import spb_pkg::*;
 #(
   parameter int NR             = 3,
   parameter int NW             = 3,
   parameter int LEN_W          = 16,
-  parameter int RD_DEPTH [NR]  = '{default: 32},
-  parameter int WR_DEPTH       = 16,
+  parameter int RD_DEPTH [NR]  = '{128, 64, 4},
+  parameter int WR_DEPTH [NW]  = '{16, 16, 2},
   parameter int MAX_READS      = 8,
   parameter int MAX_WRITES     = 8
 ) (
   input  logic                              clk,
   input  logic                              rst_n,
+  input  logic                              rst_async_n,
 
   // Read channels
   input  logic [NR-1:0]                     rd_cmd_valid,
@@ -82,7 +84,10 @@ module spb_dma
   input  logic [1:0]                        axi_rresp,
   input  logic                              axi_rlast,
   input  logic                              axi_rvalid,
-  output logic                              axi_rready
+  output logic                              axi_rready,
+
+  // No command under way and nothing outstanding on AXI
+  output logic                              idle
 );
 
   localparam int RCW = NR > 1 ? $clog2(NR) : 1;
@@ -104,6 +109,22 @@ module spb_dma
   localparam ro_cnt_t READS_FULL  = ro_cnt_t'(MAX_READS);
   localparam wo_cnt_t WRITES_FULL = wo_cnt_t'(MAX_WRITES);
 
+  // Write RAM regions, one per channel, in channel order
+  function automatic int wr_base(input int c);
+    int base = 0;
+    for (int k = 0; k < c; k++) begin
+      base += WR_DEPTH[k];
+    end
+    return base;
+  endfunction
+
+  localparam int WBUF_DEPTH = wr_base(NW);
+  localparam int WBUF_AW    = $clog2(WBUF_DEPTH);
+  localparam int WBUF_W     = WBUF_AW;
+
+  typedef logic [WBUF_AW-1:0] wbuf_addr_t;
+  typedef logic [WBUF_W-1:0]  wbuf_ptr_t;
+
   assign axi_arid    = '0;
   assign axi_arsize  = AXSIZE_16;
   assign axi_arburst = BURST_INC;
@@ -116,11 +137,22 @@ module spb_dma
   assign axi_awprot  = '0;
   assign axi_wstrb   = '1;
 
-  // The ready outputs follow the synchronized reset itself, so they are low in
-  // reset and high from the first cycle after it. A flop cleared by reset
-  // would hold them low for one more cycle.
-  assign axi_rready  = rst_n;
-  assign axi_bready  = rst_n;
+  // ---------------------------------------------------------------------------
+  // Response ready
+  // ---------------------------------------------------------------------------
+  // RREADY and BREADY come from a copy of the block's reset synchronizer, so
+  // they rise on the edge that ends the reset, like rst_n, and no reset net
+  // drives a port. A flop cleared by rst_n would rise one cycle later.
+  logic resp_ready_q;
+
+  spb_rst_sync u_ready_sync (
+    .clk        (clk),
+    .rst_n      (rst_async_n),
+    .rst_sync_n (resp_ready_q)
+  );
+
+  assign axi_rready = resp_ready_q;
+  assign axi_bready = resp_ready_q;
 
   // ---------------------------------------------------------------------------
   // Read channels
@@ -255,16 +287,21 @@ module spb_dma
   logic [NW-1:0][AXI_AW-1:0] wreq_addr;
   logic [NW-1:0][7:0]        wreq_len;
   logic [NW-1:0]             wreq_last;
-  logic [NW-1:0]             w_pop;
-  logic [NW-1:0][AXI_DW-1:0] w_data;
+  logic [NW-1:0]             push_valid;
+  logic [NW-1:0]             push_ready;
+  wbuf_ptr_t [NW-1:0]        push_addr;
+  logic [NW-1:0][AXI_DW-1:0] push_data;
+  logic [NW-1:0]             fetch;
+  wbuf_ptr_t [NW-1:0]        fetch_addr;
   logic [NW-1:0]             rsp_valid;
   logic                      border_last;
   logic                      b_err;
 
   for (genvar c = 0; c < NW; c++) begin : g_wr
     spb_dma_wr_chan #(
-      .DEPTH (WR_DEPTH),
-      .LEN_W (LEN_W)
+      .DEPTH (WR_DEPTH[c]),
+      .LEN_W (LEN_W),
+      .BUF_W (WBUF_W)
     ) u_chan (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -280,8 +317,12 @@ module spb_dma
       .req_addr  (wreq_addr[c]),
       .req_len   (wreq_len[c]),
       .req_last  (wreq_last[c]),
-      .w_pop     (w_pop[c]),
-      .w_data    (w_data[c]),
+      .push_valid (push_valid[c]),
+      .push_ready (push_ready[c]),
+      .push_addr  (push_addr[c]),
+      .push_data  (push_data[c]),
+      .fetch      (fetch[c]),
+      .fetch_addr (fetch_addr[c]),
       .rsp_valid (rsp_valid[c]),
       .rsp_err   (b_err),
       .rsp_last  (border_last),
@@ -308,7 +349,6 @@ module spb_dma
   logic [MAX_WRITES-1:0] border_last_q;
   logic [WOW:0]          worder_count_q;
   logic [WOW-1:0]        worder_wr_q;
-  logic [WOW-1:0]        worder_rd_q;
   wch_t [MAX_WRITES-1:0] worder_chan_q;
   logic [MAX_WRITES-1:0][7:0] worder_len_q;
 
@@ -356,48 +396,146 @@ module spb_dma
   end
 
   // ---------------------------------------------------------------------------
-  // Write data
+  // Write RAM
   // ---------------------------------------------------------------------------
-  logic [7:0] w_count_q;
-  wch_t       w_chan;
-  logic       w_fire;
-  logic       w_end;
-
-  assign w_chan     = worder_chan_q[worder_rd_q];
-  assign axi_wvalid = worder_count_q != '0;
-  assign axi_wdata  = w_data[w_chan];
-  assign axi_wlast  = w_count_q == worder_len_q[worder_rd_q];
-  assign w_fire     = axi_wvalid && axi_wready;
-  assign w_end      = w_fire && axi_wlast;
+  // One staged beat per channel competes for the write port, round robin. The
+  // read port serves the write data channel only. A beat is read after the
+  // cycle of its write and a channel never writes over its unread beats, so
+  // no read meets a write of its own address.
+  wch_t       push_rr_q;
+  wch_t       push_pick;
+  logic       push_any;
+  wbuf_addr_t push_ram_addr;
+  wch_t       fetch_chan;
+  wbuf_addr_t fetch_ram_addr;
+  logic       fetch_req;
+  logic [AXI_DW-1:0] wbuf_rd_data;
 
   always_comb begin
-    w_pop = '0;
-    w_pop[w_chan] = w_fire;
+    wch_t c;
+    push_any  = 1'b0;
+    push_pick = push_rr_q;
+    for (int k = NW - 1; k >= 0; k--) begin
+      c = wch_t'(unsigned'((int'(push_rr_q) + k) % NW));
+      if (push_valid[c]) begin
+        push_any  = 1'b1;
+        push_pick = c;
+      end
+    end
+  end
+
+  always_comb begin
+    push_ready = '0;
+    push_ready[push_pick] = push_any;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_count_q      <= '0;
-      worder_count_q <= '0;
-      worder_wr_q    <= '0;
-      worder_rd_q    <= '0;
+      push_rr_q <= '0;
+    end else if (push_any) begin
+      push_rr_q <= push_pick == wch_t'(NW - 1) ? '0 : push_pick + wch_t'(1);
+    end
+  end
+
+  wbuf_addr_t [NW-1:0] region_base;
+
+  for (genvar c = 0; c < NW; c++) begin : g_region
+    assign region_base[c] = wbuf_addr_t'(unsigned'(wr_base(c)));
+  end
+
+  assign push_ram_addr  = region_base[push_pick] + wbuf_addr_t'(push_addr[push_pick]);
+  assign fetch_ram_addr = region_base[fetch_chan] + wbuf_addr_t'(fetch_addr[fetch_chan]);
+
+  spb_ram_1r1w #(
+    .DEPTH (WBUF_DEPTH),
+    .WIDTH (AXI_DW)
+  ) u_wbuf (
+    .clk     (clk),
+    .rd_req  (fetch_req),
+    .rd_addr (fetch_ram_addr),
+    .rd_data (wbuf_rd_data),
+    .wr_req  (push_any),
+    .wr_addr (push_ram_addr),
+    .wr_data (push_data[push_pick])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write data
+  // ---------------------------------------------------------------------------
+  // Beats are read ahead of the W handshake, burst by burst in AW order, into
+  // a two-entry stage of flops that drives the W channel.
+  typedef struct packed {
+    logic              last;
+    logic [AXI_DW-1:0] data;
+  } wbeat_t;
+
+  typedef logic [1:0] stage_cnt_t;
+
+  logic [7:0]  fetch_count_q;
+  wo_ptr_t     fetch_rd_q;
+  wo_cnt_t     fetch_left_q;
+  logic        fetch_last;
+  logic        fetch_pending_q;
+  logic        fetch_last_q;
+  wbeat_t      wstage_q [2];
+  stage_cnt_t  wstage_count_q;
+  logic        w_fire;
+  logic        w_end;
+
+  assign fetch_chan = worder_chan_q[fetch_rd_q];
+  assign fetch_last = fetch_count_q == worder_len_q[fetch_rd_q];
+  assign fetch_req  = fetch_left_q != '0
+                   && wstage_count_q + stage_cnt_t'(fetch_pending_q) < stage_cnt_t'(2);
+
+  always_comb begin
+    fetch = '0;
+    fetch[fetch_chan] = fetch_req;
+  end
+
+  assign axi_wvalid = wstage_count_q != '0;
+  assign axi_wdata  = wstage_q[0].data;
+  assign axi_wlast  = wstage_q[0].last;
+  assign w_fire     = axi_wvalid && axi_wready;
+  assign w_end      = w_fire && axi_wlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_count_q   <= '0;
+      fetch_rd_q      <= '0;
+      fetch_left_q    <= '0;
+      fetch_pending_q <= 1'b0;
+      wstage_count_q  <= '0;
+      worder_count_q  <= '0;
+      worder_wr_q     <= '0;
     end else begin
-      if (w_end) begin
-        w_count_q <= '0;
-      end else if (w_fire) begin
-        w_count_q <= w_count_q + 8'd1;
+      if (fetch_req && fetch_last) begin
+        fetch_count_q <= '0;
+        fetch_rd_q    <= fetch_rd_q + wo_ptr_t'(1);
+      end else if (fetch_req) begin
+        fetch_count_q <= fetch_count_q + 8'd1;
       end
+      fetch_left_q    <= fetch_left_q + wo_cnt_t'(aw_fire) - wo_cnt_t'(fetch_req && fetch_last);
+      fetch_pending_q <= fetch_req;
+      wstage_count_q  <= wstage_count_q + stage_cnt_t'(fetch_pending_q) - stage_cnt_t'(w_fire);
       if (aw_fire) begin
         worder_wr_q <= worder_wr_q + wo_ptr_t'(1);
-      end
-      if (w_end) begin
-        worder_rd_q <= worder_rd_q + wo_ptr_t'(1);
       end
       worder_count_q <= worder_count_q + wo_cnt_t'(aw_fire) - wo_cnt_t'(w_end);
     end
   end
 
   always_ff @(posedge clk) begin
+    if (fetch_req) begin
+      fetch_last_q <= fetch_last;
+    end
+    if (w_fire) begin
+      wstage_q[0] <= (wstage_count_q == stage_cnt_t'(2)) ? wstage_q[1] : wbeat_t'({fetch_last_q, wbuf_rd_data});
+    end else if (fetch_pending_q && wstage_count_q == '0) begin
+      wstage_q[0] <= wbeat_t'({fetch_last_q, wbuf_rd_data});
+    end
+    if (fetch_pending_q && !w_fire && wstage_count_q == stage_cnt_t'(1)) begin
+      wstage_q[1] <= wbeat_t'({fetch_last_q, wbuf_rd_data});
+    end
     if (aw_fire) begin
       worder_chan_q[worder_wr_q] <= aw_chan_q;
       worder_len_q[worder_wr_q]  <= axi_awlen;
@@ -440,5 +578,23 @@ module spb_dma
       border_last_q[border_wr_q] <= aw_last_q;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+  // A channel with a command holds a transfer that is not yet on AXI, and the
+  // order counts hold every transfer on AXI whose data or response is owed.
+  logic idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= &rd_cmd_ready && &wr_cmd_ready && rorder_count_q == '0 && border_count_q == '0
+             && worder_count_q == '0 && !axi_arvalid && !axi_awvalid;
+    end
+  end
+
+  assign idle = idle_q;
 
 endmodule

@@ -3,10 +3,12 @@
 // =============================================================================
 
 // A command reads len bytes from any byte address. Bursts are requested only
-// while the channel buffer has room for every beat of the burst, so read data
-// is always taken. The realigner turns the 16-byte beats into a byte stream of
-// eight bytes per beat; bytes past len read as zero. An error response marks
-// every later beat of the command, and the command still runs to its end.
+// while the beat buffer has room for every beat of the burst, so read data is
+// always taken. Beats wait in a RAM and reach the realigner through a
+// two-entry stage of flops. The realigner turns the 16-byte beats into a byte
+// stream of eight bytes per beat; bytes past len read as zero. An error
+// response marks every later beat of the command, and the command still runs
+// to its end.
 module spb_dma_rd_chan
   import spb_pkg::*;
 #(
@@ -20,7 +22,7 @@ module spb_dma_rd_chan
   input  logic                  cmd_valid,
   output logic                  cmd_ready,
   input  logic [AXI_AW-1:0]     cmd_addr,
-  input  logic [LEN_W-1:0]  cmd_len,
+  input  logic [LEN_W-1:0]      cmd_len,
 
   // Burst request
   output logic                  req_valid,
@@ -58,8 +60,14 @@ module spb_dma_rd_chan
   typedef logic [QW-1:0]       qptr_t;
   typedef logic [OFF_W-1:0]    off_t;
   typedef logic [PAGE_W:0]     page_cnt_t;
-  typedef logic [LEN_W:0]  len_t;
-  typedef logic [AXIS_DW-1:0] half_t;
+  typedef logic [LEN_W:0]      len_t;
+  typedef logic [AXIS_DW-1:0]  half_t;
+  typedef logic [1:0]          stage_cnt_t;
+
+  typedef struct packed {
+    logic              err;
+    logic [AXI_DW-1:0] data;
+  } beat_t;
 
   localparam cnt_t      BURST_MAX = cnt_t'(16);
   localparam page_cnt_t PAGE_END  = page_cnt_t'(PAGE_BEATS);
@@ -87,12 +95,12 @@ module spb_dma_rd_chan
   // A burst stops at 16 beats, at the end of the command and at the 4 KB page.
   cnt_t      burst;
   page_cnt_t to_page;
-  qcount_t   fifo_count_q;
+  qcount_t   buf_count_q;
   cnt_t      inflight_q;
   cnt_t      reserved;
 
   assign to_page  = PAGE_END - page_cnt_t'(ar_line_q[PAGE_W-1:0]);
-  assign reserved = cnt_t'(fifo_count_q) + inflight_q;
+  assign reserved = cnt_t'(buf_count_q) + inflight_q;
 
   always_comb begin
     burst = ar_left_q < BURST_MAX ? ar_left_q : BURST_MAX;
@@ -135,39 +143,83 @@ module spb_dma_rd_chan
   // ---------------------------------------------------------------------------
   // Beat buffer
   // ---------------------------------------------------------------------------
-  logic [DEPTH-1:0][AXI_DW-1:0] fifo_data_q;
-  logic [DEPTH-1:0]             fifo_err_q;
-  qptr_t                        fifo_wr_q;
-  qptr_t                        fifo_rd_q;
-  logic                         fifo_pop;
-  logic                         head_valid;
-  logic [AXI_DW-1:0]            head_data;
-  logic                         head_err;
+  // A beat is read from the RAM only after the cycle of its write, and the
+  // credits keep the write pointer off unread entries, so a read never meets
+  // a write of its own address.
+  qptr_t      buf_wr_q;
+  qptr_t      buf_rd_q;
+  logic       buf_fetch;
+  logic       buf_pending_q;
+  beat_t      buf_rd_data;
+  beat_t      beat_in;
 
-  assign head_valid = fifo_count_q != '0;
-  assign head_data  = fifo_data_q[fifo_rd_q];
-  assign head_err   = fifo_err_q[fifo_rd_q];
+  assign beat_in.err  = beat_err;
+  assign beat_in.data = beat_data;
+
+  spb_ram_1r1w #(
+    .DEPTH (DEPTH),
+    .WIDTH ($bits(beat_t))
+  ) u_buf (
+    .clk     (clk),
+    .rd_req  (buf_fetch),
+    .rd_addr (buf_rd_q),
+    .rd_data (buf_rd_data),
+    .wr_req  (beat_valid),
+    .wr_addr (buf_wr_q),
+    .wr_data (beat_in)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_wr_q    <= '0;
-      fifo_rd_q    <= '0;
-      fifo_count_q <= '0;
+      buf_wr_q      <= '0;
+      buf_rd_q      <= '0;
+      buf_count_q   <= '0;
+      buf_pending_q <= 1'b0;
     end else begin
       if (beat_valid) begin
-        fifo_wr_q <= fifo_wr_q + qptr_t'(1);
+        buf_wr_q <= buf_wr_q + qptr_t'(1);
       end
-      if (fifo_pop) begin
-        fifo_rd_q <= fifo_rd_q + qptr_t'(1);
+      if (buf_fetch) begin
+        buf_rd_q <= buf_rd_q + qptr_t'(1);
       end
-      fifo_count_q <= fifo_count_q + qcount_t'(beat_valid) - qcount_t'(fifo_pop);
+      buf_count_q   <= buf_count_q + qcount_t'(beat_valid) - qcount_t'(buf_fetch);
+      buf_pending_q <= buf_fetch;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head stage
+  // ---------------------------------------------------------------------------
+  // Two flops hold the next beats for the realigner. A read is started only
+  // while both, counting a read under way, cannot be full.
+  beat_t             stage_q [2];
+  stage_cnt_t        stage_count_q;
+  logic              head_pop;
+  logic              head_valid;
+  logic [AXI_DW-1:0] head_data;
+  logic              head_err;
+
+  assign buf_fetch  = buf_count_q != '0 && stage_count_q + stage_cnt_t'(buf_pending_q) < stage_cnt_t'(2);
+  assign head_valid = stage_count_q != '0;
+  assign head_data  = stage_q[0].data;
+  assign head_err   = stage_q[0].err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_count_q <= '0;
+    end else begin
+      stage_count_q <= stage_count_q + stage_cnt_t'(buf_pending_q) - stage_cnt_t'(head_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_valid) begin
-      fifo_data_q[fifo_wr_q] <= beat_data;
-      fifo_err_q[fifo_wr_q]  <= beat_err;
+    if (head_pop) begin
+      stage_q[0] <= (stage_count_q == stage_cnt_t'(2)) ? stage_q[1] : buf_rd_data;
+    end else if (buf_pending_q && stage_count_q == '0) begin
+      stage_q[0] <= buf_rd_data;
+    end
+    if (buf_pending_q && !head_pop && stage_count_q == stage_cnt_t'(1)) begin
+      stage_q[1] <= buf_rd_data;
     end
   end
 
@@ -200,7 +252,7 @@ module spb_dma_rd_chan
   assign out_last  = out_count_q == out_total_q - out_cnt_t'(1);
   assign out_err   = err_q || cur_err_q || (need_next && head_err);
   assign advance   = out_fire && (pos_q >= off_t'(BEAT_BYTES - OUT_BYTES));
-  assign fifo_pop  = load || (out_fire && (out_last ? more : advance && more && head_valid));
+  assign head_pop  = load || (out_fire && (out_last ? more : advance && more && head_valid));
 
   assign window    = {need_next ? head_data : '0, cur_q};
   assign shifted   = half_t'(window >> {pos_q, 3'b000});
@@ -232,7 +284,7 @@ module spb_dma_rd_chan
       out_count_q <= '0;
       err_q       <= 1'b0;
     end else begin
-      if (fifo_pop) begin
+      if (head_pop) begin
         popped_q <= popped_q + cnt_t'(1);
         err_q    <= err_q || head_err;
       end

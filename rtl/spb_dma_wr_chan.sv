@@ -4,13 +4,16 @@
 
 // A command writes len bytes to a 16-byte aligned address from a stream of
 // eight bytes per beat. Whole 16-byte beats are written and bytes past len are
-// zero. A burst is requested only once all of its beats are buffered, so the
-// write data never waits for this channel.
+// zero. Packed beats wait in this channel's region of the shared write RAM,
+// one staged beat at a time for its write port. A burst is requested only
+// once all of its beats are in the RAM, so the write data never waits for
+// this channel.
 module spb_dma_wr_chan
   import spb_pkg::*;
 #(
   parameter int DEPTH = 16,
-  parameter int LEN_W = 16
+  parameter int LEN_W = 16,
+  parameter int BUF_W = $clog2(DEPTH)
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -33,9 +36,15 @@ module spb_dma_wr_chan
   output logic [7:0]            req_len,
   output logic                  req_last,
 
-  // Write beats
-  input  logic                  w_pop,
-  output logic [AXI_DW-1:0]     w_data,
+  // Beats to the shared write RAM
+  output logic                  push_valid,
+  input  logic                  push_ready,
+  output logic [BUF_W-1:0]      push_addr,
+  output logic [AXI_DW-1:0]     push_data,
+
+  // Beats read from the RAM for the write data channel
+  input  logic                  fetch,
+  output logic [BUF_W-1:0]      fetch_addr,
 
   // Responses of this channel
   input  logic                  rsp_valid,
@@ -83,33 +92,47 @@ module spb_dma_wr_chan
   // ---------------------------------------------------------------------------
   // Packing
   // ---------------------------------------------------------------------------
-  logic [DEPTH-1:0][AXI_DW-1:0] fifo_q;
-  qptr_t                        fifo_wr_q;
-  qptr_t                        fifo_rd_q;
-  qcount_t                      fifo_count_q;
-  logic                         half_q;
-  logic [AXIS_DW-1:0]           low_q;
-  logic                         in_fire;
-  logic                         in_last;
-  logic                         push;
-  logic [AXIS_DW-1:0]           masked;
-  logic [AXI_DW-1:0]            packed_beat;
+  // A beat that completes in the cycle its stage empties goes straight into
+  // the stage. The region pointers wrap at DEPTH, a power of two.
+  qptr_t              buf_wr_q;
+  qptr_t              buf_rd_q;
+  qcount_t            buf_count_q;
+  logic               stage_valid_q;
+  logic [AXI_DW-1:0]  stage_q;
+  logic               stage_free;
+  logic               push;
+  logic               half_q;
+  logic [AXIS_DW-1:0] low_q;
+  logic               in_fire;
+  logic               in_last;
+  logic               in_full;
+  logic [AXIS_DW-1:0] masked;
+  logic [AXI_DW-1:0]  packed_beat;
 
-  assign in_ready    = in_active_q && fifo_count_q != qcount_t'(DEPTH);
-  assign in_fire     = in_valid && in_ready;
+  assign push        = push_valid && push_ready;
+  assign stage_free  = !stage_valid_q || push;
   assign in_last     = in_left_q == in_cnt_t'(1);
+  assign in_full     = half_q || in_last;
+  assign in_ready    = in_active_q && (!in_full || stage_free)
+                    && buf_count_q + qcount_t'(stage_valid_q) != qcount_t'(DEPTH);
+  assign in_fire     = in_valid && in_ready;
   assign masked      = (in_last && tail_q != '0) ? in_data & ((half_t'(1) << {tail_q, 3'b000}) - half_t'(1))
                                                  : in_data;
-  assign push        = in_fire && (half_q || in_last);
   assign packed_beat = half_q ? {masked, low_q} : {half_t'(0), masked};
+
+  assign push_valid  = stage_valid_q;
+  assign push_addr   = BUF_W'(buf_wr_q);
+  assign push_data   = stage_q;
+  assign fetch_addr  = BUF_W'(buf_rd_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_active_q  <= 1'b0;
-      half_q       <= 1'b0;
-      fifo_wr_q    <= '0;
-      fifo_rd_q    <= '0;
-      fifo_count_q <= '0;
+      in_active_q   <= 1'b0;
+      half_q        <= 1'b0;
+      stage_valid_q <= 1'b0;
+      buf_wr_q      <= '0;
+      buf_rd_q      <= '0;
+      buf_count_q   <= '0;
     end else begin
       if (cmd_fire) begin
         in_active_q <= cmd_len != '0;
@@ -120,13 +143,18 @@ module spb_dma_wr_chan
           in_active_q <= 1'b0;
         end
       end
+      if (in_fire && in_full) begin
+        stage_valid_q <= 1'b1;
+      end else if (push) begin
+        stage_valid_q <= 1'b0;
+      end
       if (push) begin
-        fifo_wr_q <= fifo_wr_q + qptr_t'(1);
+        buf_wr_q <= buf_wr_q + qptr_t'(1);
       end
-      if (w_pop) begin
-        fifo_rd_q <= fifo_rd_q + qptr_t'(1);
+      if (fetch) begin
+        buf_rd_q <= buf_rd_q + qptr_t'(1);
       end
-      fifo_count_q <= fifo_count_q + qcount_t'(push) - qcount_t'(w_pop);
+      buf_count_q <= buf_count_q + qcount_t'(push) - qcount_t'(fetch);
     end
   end
 
@@ -140,12 +168,10 @@ module spb_dma_wr_chan
     if (in_fire && !half_q) begin
       low_q <= masked;
     end
-    if (push) begin
-      fifo_q[fifo_wr_q] <= packed_beat;
+    if (in_fire && in_full) begin
+      stage_q <= packed_beat;
     end
   end
-
-  assign w_data = fifo_q[fifo_rd_q];
 
   // ---------------------------------------------------------------------------
   // Burst requests
@@ -165,7 +191,7 @@ module spb_dma_wr_chan
     end
   end
 
-  assign req_valid = aw_active_q && cnt_t'(fifo_count_q) >= committed_q + burst;
+  assign req_valid = aw_active_q && cnt_t'(buf_count_q) >= committed_q + burst;
   assign req_addr  = {line_q, {OFF_W{1'b0}}};
   assign req_len   = 8'(burst - cnt_t'(1));
   assign req_last  = left_q == burst;
@@ -180,7 +206,7 @@ module spb_dma_wr_chan
       end else if (req_fire && req_last) begin
         aw_active_q <= 1'b0;
       end
-      committed_q <= committed_q + (req_fire ? burst : '0) - cnt_t'(w_pop);
+      committed_q <= committed_q + (req_fire ? burst : '0) - cnt_t'(fetch);
     end
   end
 

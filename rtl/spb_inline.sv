@@ -114,6 +114,7 @@ module spb_inline
     .completed_inc    (completed_inc),
     .error_info_valid (error_info_valid),
     .error_info       (error_info),
+    .io_idle          (1'b1),
     .ring_rbus_req    (ring_rbus_req),
     .ring_rbus_rsp    (ring_rbus_rsp),
     .acc_valid        (acc_valid),

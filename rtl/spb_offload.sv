@@ -96,6 +96,7 @@ module spb_offload
   logic                                   completed_inc;
   logic                                   error_info_valid;
   logic [4:0]                             error_info;
+  logic                                   dma_idle;
   spb_rbus_req_t                          ring_rbus_req;
   spb_rbus_rsp_t                          ring_rbus_rsp;
 
@@ -144,6 +145,7 @@ module spb_offload
     .completed_inc    (completed_inc),
     .error_info_valid (error_info_valid),
     .error_info       (error_info),
+    .io_idle          (dma_idle),
     .ring_rbus_req    (ring_rbus_req),
     .ring_rbus_rsp    (ring_rbus_rsp),
     .acc_valid        (acc_valid),
@@ -197,7 +199,9 @@ module spb_offload
   spb_offload_io u_io (
     .clk              (clk),
     .rst_n            (rst_sync_n),
+    .rst_async_n      (rst_n),
     .enable           (ctrl_enable),
+    .dma_idle         (dma_idle),
     .rbus_req         (ring_rbus_req),
     .rbus_rsp         (ring_rbus_rsp),
     .acc_valid        (acc_valid),

@@ -7,7 +7,9 @@ module spb_offload_io
 (
   input  logic                                clk,
   input  logic                                rst_n,
+  input  logic                                rst_async_n,
   input  logic                                enable,
+  output logic                                dma_idle,
 
   // Ring registers
   input  spb_rbus_req_t                       rbus_req,
@@ -148,10 +150,12 @@ module spb_offload_io
     .NR       (NR),
     .NW       (NW),
     .LEN_W    (LEN_W),
-    .RD_DEPTH ('{32, 32, 4})
+    .RD_DEPTH ('{128, 64, 4}),
+    .WR_DEPTH ('{16, 16, 2})
   ) u_dma (
     .clk          (clk),
     .rst_n        (rst_n),
+    .rst_async_n  (rst_async_n),
     .rd_cmd_valid (rd_cmd_valid),
     .rd_cmd_ready (rd_cmd_ready),
     .rd_cmd_addr  (rd_cmd_addr),
@@ -202,7 +206,8 @@ module spb_offload_io
     .axi_rresp    (axi_rresp),
     .axi_rlast    (axi_rlast),
     .axi_rvalid   (axi_rvalid),
-    .axi_rready   (axi_rready)
+    .axi_rready   (axi_rready),
+    .idle         (dma_idle)
   );
 
   // ---------------------------------------------------------------------------

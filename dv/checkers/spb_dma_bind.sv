@@ -31,7 +31,19 @@ bind spb_dma spb_dma_checker #(
   .worder_count_q (worder_count_q),
   .border_count_q (border_count_q),
   .wreq_valid     (wreq_valid),
-  .wreq_ready     (wreq_ready)
+  .wreq_ready     (wreq_ready),
+  .idle           (idle)
+);
+
+bind spb_dma spb_dma_fifo_checker #(
+  .DEPTH (2),
+  .CW    (2)
+) u_wstage_checker (
+  .clk   (clk),
+  .rst_n (rst_n),
+  .push  (fetch_pending_q),
+  .pop   (w_fire),
+  .count (wstage_count_q)
 );
 
 bind spb_dma_rd_chan spb_dma_fifo_checker #(
@@ -41,8 +53,19 @@ bind spb_dma_rd_chan spb_dma_fifo_checker #(
   .clk   (clk),
   .rst_n (rst_n),
   .push  (beat_valid),
-  .pop   (fifo_pop),
-  .count (fifo_count_q)
+  .pop   (buf_fetch),
+  .count (buf_count_q)
+);
+
+bind spb_dma_rd_chan spb_dma_fifo_checker #(
+  .DEPTH (2),
+  .CW    (2)
+) u_rd_stage_checker (
+  .clk   (clk),
+  .rst_n (rst_n),
+  .push  (buf_pending_q),
+  .pop   (head_pop),
+  .count (stage_count_q)
 );
 
 bind spb_dma_wr_chan spb_dma_fifo_checker #(
@@ -52,6 +75,6 @@ bind spb_dma_wr_chan spb_dma_fifo_checker #(
   .clk   (clk),
   .rst_n (rst_n),
   .push  (push),
-  .pop   (w_pop),
-  .count (fifo_count_q)
+  .pop   (fetch),
+  .count (buf_count_q)
 );

@@ -33,7 +33,8 @@ module spb_dma_checker
   input  logic [WOW:0]        worder_count_q,
   input  logic [WOW:0]        border_count_q,
   input  logic [NW-1:0]       wreq_valid,
-  input  logic [NW-1:0]       wreq_ready
+  input  logic [NW-1:0]       wreq_ready,
+  input  logic                idle
 );
 
   localparam int PAGE = 4096;
@@ -90,6 +91,10 @@ module spb_dma_checker
 
   a_b_expected: assert property (@(posedge clk) disable iff (!rst_n)
     axi_bvalid && axi_bready |-> border_count_q != '0);
+
+  // Idle lags by one cycle, in which no address could be accepted
+  a_idle_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+    idle |-> rorder_count_q == '0 && border_count_q == '0 && worder_count_q == '0);
 
   // ---------------------------------------------------------------------------
   // Write address round robin
@@ -149,5 +154,8 @@ module spb_dma_checker
 
   c_w_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
     axi_wvalid && !axi_wready);
+
+  c_idle: cover property (@(posedge clk) disable iff (!rst_n)
+    $rose(idle));
 
 endmodule

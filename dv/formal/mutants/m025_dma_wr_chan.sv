@@ -18,7 +18,8 @@ module m025_dma_wr_chan
   input  logic              in_valid,
   input  logic [AXIS_DW-1:0] in_data,
   input  logic              req_ready,
-  input  logic              w_pop,
+  input  logic              push_ready,
+  input  logic              fetch,
   input  logic              rsp_valid,
   input  logic              rsp_err,
   input  logic              rsp_last
@@ -31,7 +32,10 @@ module m025_dma_wr_chan
     logic [AXI_AW-1:0] req_addr;
     logic [7:0]        req_len;
     logic              req_last;
-    logic [AXI_DW-1:0] w_data;
+    logic              push_valid;
+    logic [3:0]        push_addr;
+    logic [AXI_DW-1:0] push_data;
+    logic [3:0]        fetch_addr;
     logic              done;
     logic              done_err;
   } outputs_t;
@@ -57,8 +61,12 @@ module m025_dma_wr_chan
     .req_addr  (gold.req_addr),
     .req_len   (gold.req_len),
     .req_last  (gold.req_last),
-    .w_pop     (w_pop),
-    .w_data    (gold.w_data),
+    .push_valid (gold.push_valid),
+    .push_ready (push_ready),
+    .push_addr  (gold.push_addr),
+    .push_data  (gold.push_data),
+    .fetch      (fetch),
+    .fetch_addr (gold.fetch_addr),
     .rsp_valid (rsp_valid),
     .rsp_err   (rsp_err),
     .rsp_last  (rsp_last),
@@ -84,8 +92,12 @@ module m025_dma_wr_chan
     .req_addr  (mutant.req_addr),
     .req_len   (mutant.req_len),
     .req_last  (mutant.req_last),
-    .w_pop     (w_pop),
-    .w_data    (mutant.w_data),
+    .push_valid (mutant.push_valid),
+    .push_ready (push_ready),
+    .push_addr  (mutant.push_addr),
+    .push_data  (mutant.push_data),
+    .fetch      (fetch),
+    .fetch_addr (mutant.fetch_addr),
     .rsp_valid (rsp_valid),
     .rsp_err   (rsp_err),
     .rsp_last  (rsp_last),
@@ -107,8 +119,8 @@ module m025_dma_wr_chan
   logic state_same;
 
   assign state_same = `SAME(in_active_q) && `SAME(aw_active_q) && `SAME(in_left_q) && `SAME(tail_q)
-                   && `SAME(line_q) && `SAME(left_q) && `SAME(fifo_q) && `SAME(fifo_wr_q)
-                   && `SAME(fifo_rd_q) && `SAME(fifo_count_q) && `SAME(half_q) && `SAME(low_q)
+                   && `SAME(line_q) && `SAME(left_q) && `SAME(stage_q) && `SAME(stage_valid_q)
+                   && `SAME(buf_wr_q) && `SAME(buf_rd_q) && `SAME(buf_count_q) && `SAME(half_q) && `SAME(low_q)
                    && `SAME(committed_q) && `SAME(err_q);
 
   always_comb begin

@@ -25,6 +25,8 @@ struct Options {
   int commands  = 300;   // per channel
   int bp        = 0;     // percent hold-off on every AXI channel and client port
   int latency   = 8;     // largest extra response latency
+  int min_latency = 0;   // fixed part of every response latency
+  int expect_reads = 0;  // reads in flight that must be reached, 0 for no check
   int max_len   = 600;
   int near_4k   = 20;    // percent of commands placed across a 4 KB boundary
   int errors    = 0;     // percent of bursts answered with an error
@@ -82,7 +84,7 @@ bool b_valid = false;
 bool read_err_seen[kChannels];
 bool write_err_seen[kChannels];
 
-int latency() { return tb::pick(rng, 0, options.latency); }
+int latency() { return options.min_latency + tb::pick(rng, 0, options.latency); }
 
 void check_burst(const char* ch, uint64_t addr, int len, int size, int burst, int id, int cache, int prot) {
   const std::string what = std::string(ch) + " burst at " + std::to_string(addr);
@@ -162,6 +164,8 @@ int main(int argc, char** argv) {
   options.max_len = int(tb::plusarg(argc, argv, "max_len", 600));
   options.near_4k = int(tb::plusarg(argc, argv, "near_4k", 20));
   options.errors = int(tb::plusarg(argc, argv, "errors", 0));
+  options.min_latency = int(tb::plusarg(argc, argv, "min_latency", 0));
+  options.expect_reads = int(tb::plusarg(argc, argv, "expect_reads", 0));
 
   tb::Bench<Vtb_dma> bench(argc, argv, test_name, 50000000);
   auto& top = *bench.operator->();
@@ -174,11 +178,21 @@ int main(int argc, char** argv) {
   top.axi_bvalid = 0;
   top.axi_arready = 0;
   top.axi_rvalid = 0;
+  // A falling edge on rst_n clears the synchronizer before the first clock
+  top.rst_n = 1;
+  bench.settle();
   top.rst_n = 0;
   bench.settle();
+  bench.tick();
   if (top.axi_rready || top.axi_bready) tb::fail(test_name, "RREADY or BREADY high in reset");
+  // The testbench's reset synchronizer ends the reset on the second edge
   bench.reset(5);
+  for (int i = 0; i < 2; ++i) {
+    if (top.axi_rready || top.axi_bready) tb::fail(test_name, "RREADY or BREADY high before the reset ends");
+    bench.tick();
+  }
   if (!top.axi_rready || !top.axi_bready) tb::fail(test_name, "RREADY or BREADY low in the first cycle after reset");
+  if (!top.idle) tb::fail(test_name, "idle low after reset");
 
   for (int c = 0; c < kChannels; ++c) {
     rcmd_left[c] = c == 2 ? options.commands / 2 : options.commands;
@@ -293,6 +307,8 @@ int main(int argc, char** argv) {
     }
 
     bench.settle();
+    if (top.idle && (!reads.empty() || !writes.empty() || !bresps.empty()))
+      tb::fail(test_name, "idle high with bursts outstanding");
 
     // AXI handshakes
     if (top.axi_arvalid && top.axi_arready) {
@@ -468,6 +484,10 @@ int main(int argc, char** argv) {
     bench.tick();
   }
   if (!reads.empty() || !writes.empty() || !bresps.empty()) tb::fail(test_name, "bursts left open");
+  if (!top.idle) tb::fail(test_name, "idle low after every command ended");
+  if (options.expect_reads > 0 && max_reads_out != options.expect_reads)
+    tb::fail(test_name, std::to_string(max_reads_out) + " reads outstanding at most, " +
+                            std::to_string(options.expect_reads) + " required");
   std::printf("%d read and %d write commands, %llu read and %llu write bursts, %d reads outstanding at most, "
               "%llu cycles\n",
               total_reads, total_writes, (unsigned long long)r_bursts, (unsigned long long)w_bursts, max_reads_out,

@@ -60,17 +60,29 @@ module tb_dma
   input  logic [1:0]            axi_rresp,
   input  logic                  axi_rlast,
   input  logic                  axi_rvalid,
-  output logic                  axi_rready
+  output logic                  axi_rready,
+  output logic                  idle
 );
+
+  // The block's reset synchronizer, as in the Offload top
+  logic rst_sync_n;
+
+  spb_rst_sync u_rst_sync (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_sync_n (rst_sync_n)
+  );
 
   spb_dma #(
     .NR       (3),
     .NW       (3),
     .LEN_W    (16),
-    .RD_DEPTH ('{32, 32, 4})
+    .RD_DEPTH ('{128, 64, 4}),
+    .WR_DEPTH ('{16, 16, 2})
   ) u_dut (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (rst_sync_n),
+    .rst_async_n  (rst_n),
     .rd_cmd_valid (rd_cmd_valid),
     .rd_cmd_ready (rd_cmd_ready),
     .rd_cmd_addr  (rd_cmd_addr),
@@ -121,7 +133,8 @@ module tb_dma
     .axi_rresp    (axi_rresp),
     .axi_rlast    (axi_rlast),
     .axi_rvalid   (axi_rvalid),
-    .axi_rready   (axi_rready)
+    .axi_rready   (axi_rready),
+    .idle         (idle)
   );
 
 endmodule

@@ -1,4 +1,6 @@
 rtl/spb_pkg.sv
+rtl/spb_rst_sync.sv
+rtl/spb_ram_1r1w.sv
 rtl/spb_harq_ctl.sv
 rtl/spb_rate_rec.sv
 rtl/spb_dma_rd_chan.sv

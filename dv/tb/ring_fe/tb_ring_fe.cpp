@@ -369,7 +369,13 @@ int main(int argc, char** argv) {
   top.core_out_valid = 0;
   top.abort_valid = 0;
   top.rbus_valid = 0;
+  // A falling edge on rst_n clears the reset synchronizer, which ends the
+  // reset two edges after rst_n rises
+  top.rst_n = 1;
+  bench.settle();
   bench.reset(5);
+  bench.tick();
+  bench.tick();
 
   // Program the rings
   for (int r = 0; r < kRings; ++r) {

@@ -109,10 +109,21 @@ module tb_ring_fe
   assign rbus_rdata     = rbus_rsp.rdata;
   assign rbus_err       = rbus_rsp.err;
 
+  // The block's reset synchronizer, as in the Offload top
+  logic rst_sync_n;
+
+  spb_rst_sync u_rst_sync (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rst_sync_n (rst_sync_n)
+  );
+
   spb_offload_io u_dut (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_sync_n),
+    .rst_async_n      (rst_n),
     .enable           (enable),
+    .dma_idle         (),
     .acc_valid        (acc_valid),
     .acc_ready        (acc_ready),
     .acc_slot         (acc_slot),
