@@ -281,8 +281,12 @@ Offset  Name            Access  Reset        Description
                                              [3] descriptor fetch, [4] completion write
 ======  ==============  ======  ===========  =========================================
 
-STATUS.IDLE is set when no job is in flight and no validation runs. Clearing
-CTRL.ENABLE stops acceptance only: jobs already accepted complete.
+STATUS.IDLE is set when no job is in flight, no validation runs and no AXI transfer
+is under way or owed (Offload): no descriptor or data transfer waits to be issued, and no
+read waits for data, no write for W beats or its response. STATUS.IDLE follows these
+conditions one cycle late. Clearing CTRL.ENABLE stops acceptance only: jobs already
+accepted complete. Before a block reset, software clears CTRL.ENABLE and waits until
+STATUS.IDLE reads 1, so the reset cuts no AXI transfer (Section 7).
 
 3.2 Slot registers
 ------------------
@@ -360,6 +364,14 @@ Indices count entries modulo the ring size. The submission ring is empty when
 SQ_HEAD = SQ_TAIL, and the completion ring is full when CQ_TAIL + 1 = CQ_HEAD. Base,
 size and index registers of an enabled ring are read-only (writes complete with
 PSLVERR), except SQ_TAIL and CQ_HEAD. Enabling a ring does not change its indices.
+
+Completion records of a ring are written only while the ring is enabled. A job of a
+disabled ring still completes, and its record is held in the ring's completion queue
+until the ring is enabled again. Held records are then written in order, at the base
+and size programmed at that time. A record write that started before ENABLE was
+cleared completes at the address it started with, which was computed while the base
+registers were read-only. A new completion ring base therefore never mixes with the
+old one, whatever the order and timing of the writes to CQ_BASE_LO and CQ_BASE_HI.
 
 3.4 Interrupt
 -------------
@@ -616,7 +628,9 @@ Reset clears every register, ring index, reference count, lock and queue. RAM co
 are not reset, so after reset every profile copy is DIRTY and uncommitted, every HARQ
 buffer is invalid, and every ring is disabled. A reset during traffic loses the jobs in
 flight without completions, and AXI transfers already issued are abandoned, so the
-system must reset the interconnect with the block.
+system must then reset the interconnect with the block. To reset the block alone,
+software clears CTRL.ENABLE and waits until STATUS.IDLE reads 1: no job is then in
+flight and nothing is outstanding on AXI.
 
 8. Ordering of Simultaneous Requests
 ====================================
@@ -649,5 +663,6 @@ job waiting for it                           and combines with an erased buffer 
 IRQ cause event and W1C clear of it          The cause stays set
 SQ_TAIL write and descriptor fetch           The fetch uses the value before the write
 CQ_HEAD write and record write               The record write uses the value before
+Ring ENABLE cleared and a record ready       The record is held until ENABLE is set
 Completion write error on one ring           Other rings continue
 ===========================================  =============================================

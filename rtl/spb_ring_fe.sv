@@ -396,7 +396,7 @@ module spb_ring_fe
     .cq_line       (cq_line_q),
     .cq_mask       (cq_mask),
     .cq_head       (cq_head_q),
-    .cq_stopped    (cpl_err_q),
+    .cq_stopped    (cpl_err_q | ~ring_en_q),
     .cq_tail       (cq_tail),
     .held          (held),
     .acc_push      (acc_fire),
