@@ -356,3 +356,11 @@ block's rst_n, so they rise on the same edge as the synchronized reset. The DMA 
 idle, one cycle late, when no channel has a command and no read, write or W beat is owed
 on AXI, and STATUS.IDLE includes it.
 
+6.4 Completion records
+----------------------
+
+``spb_ring_cq`` writes one record at a time, taking the rings with a ready record in
+round robin, and waits for the write response before it starts the next. A record is one
+beat, so a record costs about one write latency of the memory. With 200 cycles of
+latency that is well below the interval of back-to-back test-code jobs, so record
+writes are not pipelined.
