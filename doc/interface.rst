@@ -193,7 +193,8 @@ A slot is reconfigured in three steps.
    status BAD_PROFILE.
 
 A commit takes effect at the next accepted job. A job accepted in the same cycle as the
-commit's APB completion uses the old copy. A job never changes copy after acceptance.
+commit's APB completion uses the old copy, and no job is accepted in the cycle after it.
+A job never changes copy after acceptance.
 
 Writes, VALIDATE and COMMIT are refused with PSLVERR, and change nothing, in these cases:
 
@@ -529,15 +530,18 @@ resources until its packet is accepted, so backpressure eventually stops axis_in
 Each of the 16 processes has an on-chip buffer of 4,096 LLRs, together with the slot and
 generation of the copy that wrote it and a valid flag. A new-data job replaces the
 buffer. A retransmission whose slot and generation match a valid buffer combines with
-it. Otherwise it combines with an erased buffer and reports harq_erased. The same rules
-apply to the Offload HARQ buffers in system memory, whose identity and validity the block
-keeps for each process.
+it. Otherwise it combines with an erased buffer and reports harq_erased. Because the
+generation wraps after 256 commits, every commit of a slot clears the valid flag of each
+process tagged with that slot and the new generation, so a buffer combines only with
+jobs of the commit that wrote it. The same rules apply to the Offload HARQ buffers in
+system memory, whose identity and validity the block keeps for each process.
 
-A process is locked from a job's first access to its buffer until the combined buffer
-has been written back and read by the symbol former, or has been invalidated. The next
-job on the process waits for the lock and checks identity and validity when it gets it.
-Jobs of the two builds pass through the core in acceptance order, so a job waiting for a
-lock also holds back the jobs after it.
+One HARQ stream runs at a time in each build. A job holds its process from its first
+access to the buffer until the combined buffer has been written back and read by the
+symbol former, or has been invalidated, and the next stream starts only after that.
+A job checks identity and validity when its stream starts, so a job on the same process
+as the stream before it combines with that stream's result. Jobs of the two builds pass
+through the core in acceptance order.
 
 5.4 Abort
 ---------
@@ -641,11 +645,11 @@ Validation of two slots                      Validations are serialized in reque
 Abort and the job's completion               If the completion's status is fixed first,
                                              the abort does nothing; otherwise the job
                                              completes ABORTED
-Two jobs on one HARQ process                 The later job waits for the lock and then
-                                             combines with the earlier job's result
-Abort of a job that holds a HARQ lock and a  The waiting job gets the lock after the drain
-job waiting for it                           and combines with an erased buffer if the
-                                             write-back had begun
+Two jobs on one HARQ process                 The later job's stream starts after the
+                                             earlier job's write-back and combines with
+                                             its result, or with an erased buffer if the
+                                             earlier job was aborted after its write-back
+                                             had begun
 IRQ cause event and W1C clear of it          The cause stays set
 SQ_TAIL write and descriptor fetch           The fetch uses the value before the write
 CQ_HEAD write and record write               The record write uses the value before

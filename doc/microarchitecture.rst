@@ -217,15 +217,19 @@ layers per word). The header and state of each copy are held in registers.
 
 The profile manager offers:
 
-* an acceptance port: a job names a slot and is accepted in the cycle of the handshake,
-  which returns the active copy, its generation, header and state and increments the
-  copy's count,
+* an acceptance port: a job names a slot and holds it. The active copy, its generation,
+  header and state are looked up into registers, and ready, itself a register, follows one
+  cycle later. The handshake cycle increments the copy's count. No job is accepted in the
+  cycle after a commit, so the lookup matches the slot state at acceptance,
 * release ports, each decrementing one copy's count per cycle,
 * edge-table read ports for the scheduler and the encoder: a request names a copy and a
   word address and returns the word two cycles after the handshake, in order.
 
 Acceptance and COMMIT are evaluated in one always block, so the serialization of
-Section 2.4 of the interface specification holds by construction.
+Section 2.4 of the interface specification holds by construction. The reference counts
+have no saturation check, because the job side holds at most 64 jobs; a bound checker
+asserts that no job is accepted at the largest count. Every commit also sends its slot
+and new generation to the HARQ process tags (Interface Specification, Section 5.3).
 
 4. Memories
 ===========

@@ -50,6 +50,11 @@ module spb_ctrl
   output logic                                   acc_ok,
   output spb_cause_e                             acc_cause,
 
+  // Slot commits
+  output logic                                   commit_evt,
+  output logic [SLOT_W-1:0]                      commit_evt_slot,
+  output logic [GEN_W-1:0]                       commit_evt_gen,
+
   // Profile release and edge tables
   input  logic [NUM_REL_PORTS-1:0]               rel_valid,
   input  logic [NUM_REL_PORTS-1:0][COPY_W-1:0]   rel_copy,
@@ -135,6 +140,9 @@ module spb_ctrl
     .et_rsp_data       (et_rsp_data),
     .shadow_free_evt   (shadow_free_evt),
     .validate_done_evt (validate_done_evt),
+    .commit_evt        (commit_evt),
+    .commit_evt_slot   (commit_evt_slot),
+    .commit_evt_gen    (commit_evt_gen),
     .idle              (prof_idle)
   );
 

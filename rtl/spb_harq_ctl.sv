@@ -2,9 +2,12 @@
 // spb_harq_ctl.sv : HARQ process locks, identity and validity
 // =============================================================================
 
-// A lock request may be withdrawn until it is granted. The identity of a
-// process is checked in the grant cycle and updated when the holder releases
-// the lock.
+// One HARQ stream runs at a time in each build and holds its process from
+// the grant to the release, so a request always finds its process free and
+// is granted at once; the bound checker asserts it. The identity of a process
+// is checked in the grant cycle and updated when the holder releases it. A commit clears every buffer tagged with the slot and the new
+// generation, because such a tag was written 256 commits earlier under
+// another copy.
 module spb_harq_ctl
   import spb_pkg::*;
 (
@@ -17,7 +20,6 @@ module spb_harq_ctl
   input  logic [SLOT_W-1:0]   lock_slot,
   input  logic [GEN_W-1:0]    lock_gen,
   input  logic                lock_new_data,
-  output logic                lock_free,
   output logic                lock_grant,
   output logic                lock_erase,
 
@@ -28,7 +30,12 @@ module spb_harq_ctl
   // Release by the holder
   input  logic                rel_valid,
   input  logic [HARQ_W-1:0]   rel_proc,
-  input  logic                rel_ok
+  input  logic                rel_ok,
+
+  // New generation of a committed slot
+  input  logic                commit_valid,
+  input  logic [SLOT_W-1:0]   commit_slot,
+  input  logic [GEN_W-1:0]    commit_gen
 );
 
   logic [NUM_HARQ-1:0]              lock_q;
@@ -39,12 +46,25 @@ module spb_harq_ctl
   logic [NUM_HARQ-1:0][SLOT_W-1:0]  hold_slot_q;
   logic [NUM_HARQ-1:0][GEN_W-1:0]   hold_gen_q;
 
-  logic match;
+  logic                match;
+  logic [NUM_HARQ-1:0] stale;
 
   assign match      = valid_q[lock_proc] && slot_q[lock_proc] == lock_slot && gen_q[lock_proc] == lock_gen;
-  assign lock_free  = !lock_q[lock_proc];
-  assign lock_grant = lock_req && lock_free;
+  assign lock_grant = lock_req;
   assign lock_erase = !lock_new_data && !match;
+
+  // Tags as they stand after this cycle's release
+  always_comb begin
+    for (int p = 0; p < NUM_HARQ; p++) begin
+      logic              take;
+      logic [SLOT_W-1:0] tag_slot;
+      logic [GEN_W-1:0]  tag_gen;
+      take     = rel_valid && rel_ok && rel_proc == HARQ_W'(unsigned'(p));
+      tag_slot = take ? hold_slot_q[p] : slot_q[p];
+      tag_gen  = take ? hold_gen_q[p] : gen_q[p];
+      stale[p] = commit_valid && tag_slot == commit_slot && tag_gen == commit_gen;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Per process state
@@ -69,6 +89,9 @@ module spb_harq_ctl
           end
         end else if (wb_begin && wb_proc == HARQ_W'(unsigned'(p))) begin
           begun_q[p] <= 1'b1;
+        end
+        if (stale[p]) begin
+          valid_q[p] <= 1'b0;
         end
       end
     end

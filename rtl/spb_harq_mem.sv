@@ -35,7 +35,12 @@ module spb_harq_mem
   input  logic                                wb_valid,
   output logic                                wb_ready,
   input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] wb_data,
-  input  logic                                wb_last
+  input  logic                                wb_last,
+
+  // Slot commits
+  input  logic                                commit_valid,
+  input  logic [SLOT_W-1:0]                   commit_slot,
+  input  logic [GEN_W-1:0]                    commit_gen
 );
 
   localparam int WORD_W      = 256;
@@ -69,7 +74,6 @@ module spb_harq_mem
   logic                aborted_q;
   logic                abort_now;
   logic [HARQ_W-1:0]   proc_q;
-  logic                lock_free;
 
   spb_harq_ctl u_ctl (
     .clk           (clk),
@@ -79,17 +83,19 @@ module spb_harq_mem
     .lock_slot     (sj_slot),
     .lock_gen      (sj_gen),
     .lock_new_data (sj_new_data),
-    .lock_free     (lock_free),
     .lock_grant    (sj_fire),
     .lock_erase    (sj_erase),
     .wb_begin      (wb_begin),
     .wb_proc       (proc_q),
     .rel_valid     (rel_valid),
     .rel_proc      (proc_q),
-    .rel_ok        (!abort_now)
+    .rel_ok        (!abort_now),
+    .commit_valid  (commit_valid),
+    .commit_slot   (commit_slot),
+    .commit_gen    (commit_gen)
   );
 
-  assign sj_ready = !busy_q && lock_free;
+  assign sj_ready = !busy_q;
   assign sj_busy  = busy_q;
 
   // ---------------------------------------------------------------------------

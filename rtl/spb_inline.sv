@@ -79,6 +79,9 @@ module spb_inline
   spb_prof_derived_t                      acc_derived;
   logic                                   acc_ok;
   spb_cause_e                             acc_cause;
+  logic                                   commit_evt;
+  logic [SLOT_W-1:0]                      commit_evt_slot;
+  logic [GEN_W-1:0]                       commit_evt_gen;
 
   logic [NUM_REL_PORTS-1:0]               rel_valid;
   logic [NUM_REL_PORTS-1:0][COPY_W-1:0]   rel_copy;
@@ -126,6 +129,9 @@ module spb_inline
     .acc_derived      (acc_derived),
     .acc_ok           (acc_ok),
     .acc_cause        (acc_cause),
+    .commit_evt       (commit_evt),
+    .commit_evt_slot  (commit_evt_slot),
+    .commit_evt_gen   (commit_evt_gen),
     .rel_valid        (rel_valid),
     .rel_copy         (rel_copy),
     .et_req_valid     (et_req_valid),
@@ -187,6 +193,9 @@ module spb_inline
     .acc_derived          (acc_derived),
     .acc_ok               (acc_ok),
     .acc_cause            (acc_cause),
+    .commit_evt           (commit_evt),
+    .commit_evt_slot      (commit_evt_slot),
+    .commit_evt_gen       (commit_evt_gen),
     .core_job_valid       (core_job_valid),
     .core_job_ready       (core_job_ready),
     .core_job             (core_job),

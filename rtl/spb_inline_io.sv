@@ -34,6 +34,11 @@ module spb_inline_io
   input  logic                                acc_ok,
   input  spb_cause_e                          acc_cause,
 
+  // Slot commits
+  input  logic                                commit_evt,
+  input  logic [SLOT_W-1:0]                   commit_evt_slot,
+  input  logic [GEN_W-1:0]                    commit_evt_gen,
+
   // Jobs to the decoder core
   output logic                                core_job_valid,
   input  logic                                core_job_ready,
@@ -275,7 +280,10 @@ module spb_inline_io
     .wb_valid    (rr_wb_valid),
     .wb_ready    (rr_wb_ready),
     .wb_data     (rr_wb_data),
-    .wb_last     (rr_wb_last)
+    .wb_last     (rr_wb_last),
+    .commit_valid(commit_evt),
+    .commit_slot (commit_evt_slot),
+    .commit_gen  (commit_evt_gen)
   );
 
   spb_rate_rec u_rate_rec (

@@ -109,6 +109,9 @@ module spb_offload
   spb_prof_derived_t                      acc_derived;
   logic                                   acc_ok;
   spb_cause_e                             acc_cause;
+  logic                                   commit_evt;
+  logic [SLOT_W-1:0]                      commit_evt_slot;
+  logic [GEN_W-1:0]                       commit_evt_gen;
 
   logic [NUM_REL_PORTS-1:0]               rel_valid;
   logic [NUM_REL_PORTS-1:0][COPY_W-1:0]   rel_copy;
@@ -156,6 +159,9 @@ module spb_offload
     .acc_derived      (acc_derived),
     .acc_ok           (acc_ok),
     .acc_cause        (acc_cause),
+    .commit_evt       (commit_evt),
+    .commit_evt_slot  (commit_evt_slot),
+    .commit_evt_gen   (commit_evt_gen),
     .rel_valid        (rel_valid),
     .rel_copy         (rel_copy),
     .et_req_valid     (et_req_valid),
@@ -210,6 +216,9 @@ module spb_offload
     .acc_derived      (acc_derived),
     .acc_ok           (acc_ok),
     .acc_cause        (acc_cause),
+    .commit_evt       (commit_evt),
+    .commit_evt_slot  (commit_evt_slot),
+    .commit_evt_gen   (commit_evt_gen),
     .core_job_valid   (core_job_valid),
     .core_job_ready   (core_job_ready),
     .core_job         (core_job),

@@ -25,6 +25,11 @@ module spb_offload_io
   input  logic                                acc_ok,
   input  spb_cause_e                          acc_cause,
 
+  // Slot commits
+  input  logic                                commit_evt,
+  input  logic [SLOT_W-1:0]                   commit_evt_slot,
+  input  logic [GEN_W-1:0]                    commit_evt_gen,
+
   // Jobs to the decoder core
   output logic                                core_job_valid,
   input  logic                                core_job_ready,
@@ -297,7 +302,6 @@ module spb_offload_io
   logic                                rel_valid;
   logic [HARQ_W-1:0]                   rel_proc;
   logic                                rel_ok;
-  logic                                lock_free;
 
   spb_harq_ctl u_harq_ctl (
     .clk           (clk),
@@ -307,14 +311,16 @@ module spb_offload_io
     .lock_slot     (lock_slot),
     .lock_gen      (lock_gen),
     .lock_new_data (lock_new_data),
-    .lock_free     (lock_free),
     .lock_grant    (lock_grant),
     .lock_erase    (lock_erase),
     .wb_begin      (wb_begin),
     .wb_proc       (wb_proc),
     .rel_valid     (rel_valid),
     .rel_proc      (rel_proc),
-    .rel_ok        (rel_ok)
+    .rel_ok        (rel_ok),
+    .commit_valid  (commit_evt),
+    .commit_slot   (commit_evt_slot),
+    .commit_gen    (commit_evt_gen)
   );
 
   logic                                rr_job_valid;
@@ -409,7 +415,6 @@ module spb_offload_io
     .lock_slot            (lock_slot),
     .lock_gen             (lock_gen),
     .lock_new_data        (lock_new_data),
-    .lock_free            (lock_free),
     .lock_grant           (lock_grant),
     .lock_erase           (lock_erase),
     .wb_begin             (wb_begin),

@@ -32,7 +32,6 @@ module spb_offload_seq
   output logic [SLOT_W-1:0]                   lock_slot,
   output logic [GEN_W-1:0]                    lock_gen,
   output logic                                lock_new_data,
-  input  logic                                lock_free,
   input  logic                                lock_grant,
   input  logic                                lock_erase,
   output logic                                wb_begin,
@@ -319,7 +318,7 @@ module spb_offload_seq
         H_DECIDE: begin
           if (fail_now) begin
             state_q <= H_FAILED;
-          end else if (!st_active_q && track_room && (encode || lock_free)) begin
+          end else if (!st_active_q && track_room) begin
             state_q <= encode ? H_ISSUE : H_LOCK;
           end
         end

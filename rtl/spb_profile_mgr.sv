@@ -39,6 +39,9 @@ module spb_profile_mgr
   // Events and status
   output logic [NUM_SLOTS-1:0]                      shadow_free_evt,
   output logic [NUM_SLOTS-1:0]                      validate_done_evt,
+  output logic                                      commit_evt,
+  output logic [SLOT_W-1:0]                         commit_evt_slot,
+  output logic [GEN_W-1:0]                          commit_evt_gen,
   output logic                                      idle
 );
 
@@ -287,40 +290,71 @@ module spb_profile_mgr
   // ---------------------------------------------------------------------------
   // Acceptance, release and commit
   // ---------------------------------------------------------------------------
-  // A job accepted in the cycle of a commit reads the active bit before the
-  // flip, so it takes the old copy.
-  logic [COPY_W-1:0]        acc_index;
+  // The active copy of the requested slot is looked up into registers, and
+  // ready follows one cycle later. No job is accepted in the cycle after a
+  // commit, so the lookup always matches the slot state at acceptance. A job
+  // accepted in the cycle of a commit takes the old copy.
+  logic [COPY_W-1:0]        look_index;
+  spb_cause_e               look_cause;
+  logic                     acc_ready_q;
+  logic [COPY_W-1:0]        acc_copy_q;
+  logic [GEN_W-1:0]         acc_gen_q;
+  spb_prof_hdr_t            acc_hdr_q;
+  spb_prof_derived_t        acc_derived_q;
+  spb_cause_e               acc_cause_q;
   logic                     acc_fire;
   logic [NUM_SLOTS-1:0]     slot_commit;
 
   always_comb begin
-    acc_index   = copy_of(acc_slot, slot_active_q[acc_slot]);
-    acc_ready   = live_q && copy_count_q[acc_index] != '1;
-    acc_fire    = acc_valid && acc_ready;
-    acc_copy    = acc_index;
-    acc_gen     = slot_gen_q[acc_slot];
-    acc_hdr     = copy_hdr_q[acc_index];
-    acc_derived = copy_derived_q[acc_index];
-
+    look_index = copy_of(acc_slot, slot_active_q[acc_slot]);
     if (!slot_committed_q[acc_slot]) begin
-      acc_cause = CAUSE_NOT_COMMITTED;
-    end else if (copy_state_q[acc_index] != SHADOW_GOOD) begin
-      acc_cause = CAUSE_PROFILE_BAD;
-    end else if (acc_op == OP_ENCODE && !copy_hdr_q[acc_index].encodable) begin
-      acc_cause = CAUSE_NOT_ENCODABLE;
+      look_cause = CAUSE_NOT_COMMITTED;
+    end else if (copy_state_q[look_index] != SHADOW_GOOD) begin
+      look_cause = CAUSE_PROFILE_BAD;
+    end else if (acc_op == OP_ENCODE && !copy_hdr_q[look_index].encodable) begin
+      look_cause = CAUSE_NOT_ENCODABLE;
     end else begin
-      acc_cause = CAUSE_NONE;
+      look_cause = CAUSE_NONE;
     end
-    acc_ok = acc_cause == CAUSE_NONE;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_ready_q <= 1'b0;
+    end else begin
+      acc_ready_q <= live_q && acc_valid && !acc_fire && !cmd_commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_valid) begin
+      acc_copy_q    <= look_index;
+      acc_gen_q     <= slot_gen_q[acc_slot];
+      acc_hdr_q     <= copy_hdr_q[look_index];
+      acc_derived_q <= copy_derived_q[look_index];
+      acc_cause_q   <= look_cause;
+    end
+  end
+
+  always_comb begin
+    acc_ready   = acc_ready_q;
+    acc_fire    = acc_valid && acc_ready_q;
+    acc_copy    = acc_copy_q;
+    acc_gen     = acc_gen_q;
+    acc_hdr     = acc_hdr_q;
+    acc_derived = acc_derived_q;
+    acc_cause   = acc_cause_q;
+    acc_ok      = acc_cause_q == CAUSE_NONE;
 
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_commit[s]   = cmd_commit && reg_slot == SLOT_W'(unsigned'(s));
       slot_active_d[s] = slot_active_q[s] ^ slot_commit[s];
     end
 
+    // Counts never saturate, because the job side holds far fewer jobs
     for (int c = 0; c < NUM_COPIES; c++) begin
       copy_count_d[c] = copy_count_q[c];
-      if (acc_fire && acc_index == COPY_W'(unsigned'(c))) begin
+      if (acc_fire && acc_copy_q == COPY_W'(unsigned'(c))) begin
         copy_count_d[c] = copy_count_d[c] + REF_W'(1'b1);
       end
       for (int p = 0; p < NUM_REL_PORTS; p++) begin
@@ -331,13 +365,19 @@ module spb_profile_mgr
     end
   end
 
+  logic                     commit_evt_q;
+  logic [SLOT_W-1:0]        commit_slot_q;
+  logic [GEN_W-1:0]         commit_gen_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_count_q     <= '0;
       slot_active_q    <= '0;
       slot_committed_q <= '0;
       slot_gen_q       <= '0;
+      commit_evt_q     <= 1'b0;
     end else begin
+      commit_evt_q  <= cmd_commit;
       copy_count_q  <= copy_count_d;
       slot_active_q <= slot_active_d;
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -348,6 +388,18 @@ module spb_profile_mgr
       end
     end
   end
+
+  // New generation of a committed slot, for the HARQ tags
+  always_ff @(posedge clk) begin
+    if (cmd_commit) begin
+      commit_slot_q <= reg_slot;
+      commit_gen_q  <= slot_gen_q[reg_slot] + GEN_W'(1'b1);
+    end
+  end
+
+  assign commit_evt      = commit_evt_q;
+  assign commit_evt_slot = commit_slot_q;
+  assign commit_evt_gen  = commit_gen_q;
 
   // ---------------------------------------------------------------------------
   // Validation queue

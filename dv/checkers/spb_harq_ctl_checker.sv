@@ -13,7 +13,15 @@ module spb_harq_ctl_checker
   input  logic [HARQ_W-1:0]   wb_proc,
   input  logic                rel_valid,
   input  logic [HARQ_W-1:0]   rel_proc,
-  input  logic [NUM_HARQ-1:0] lock_q
+  input  logic [NUM_HARQ-1:0] lock_q,
+  input  logic                lock_req,
+  input  logic [SLOT_W-1:0]   lock_slot,
+  input  logic [GEN_W-1:0]    lock_gen,
+  input  logic                commit_valid,
+  input  logic [SLOT_W-1:0]   commit_slot,
+  input  logic [GEN_W-1:0]    commit_gen,
+  input  logic [NUM_HARQ-1:0] valid_q,
+  input  logic [NUM_HARQ-1:0] stale
 );
 
   logic [NUM_HARQ-1:0] locked;
@@ -35,6 +43,13 @@ module spb_harq_ctl_checker
   a_write_held: assert property (@(posedge clk) disable iff (!rst_n)
     wb_begin |-> locked[wb_proc]);
 
+  // A job of the new generation reaches the lock only after the commit event
+  a_commit_before_lock: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid && lock_req |-> !(lock_slot == commit_slot && lock_gen == commit_gen));
+
+  a_stale_cleared: assert property (@(posedge clk) disable iff (!rst_n)
+    |stale |=> (valid_q & $past(stale)) == '0);
+
   // Checked from the second edge in reset, once the reset has been applied
   logic reset_held_q = 1'b0;
 
@@ -53,5 +68,8 @@ module spb_harq_ctl_checker
 
   c_write_back: cover property (@(posedge clk) disable iff (!rst_n)
     wb_begin);
+
+  c_stale_tag: cover property (@(posedge clk) disable iff (!rst_n)
+    |(stale & valid_q));
 
 endmodule

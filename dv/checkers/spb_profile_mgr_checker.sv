@@ -173,9 +173,14 @@ module spb_profile_mgr_checker
     (cmd_commit || cmd_validate) |-> rbus_rsp.ready && !rbus_rsp.err)
     else $error("command took effect outside its completion cycle");
 
+  // A request may be withdrawn, but not changed while it waits
   a_accept_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    acc_valid && !acc_ready |=> acc_valid && $stable(acc_slot) && $stable(acc_op))
+    acc_valid && !acc_ready ##1 acc_valid |-> $stable(acc_slot) && $stable(acc_op))
     else $error("acceptance request changed while waiting");
+
+  a_accept_after_commit: assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_commit |=> !acc_ready)
+    else $error("job accepted in the cycle after a commit");
 
   // ---------------------------------------------------------------------------
   // Register bus

@@ -50,6 +50,9 @@ module fv_refcount
   spb_etab_word_t [NUM_ETAB_PORTS-1:0]              et_rsp_data;
   logic [NUM_SLOTS-1:0]                             shadow_free_evt;
   logic [NUM_SLOTS-1:0]                             validate_done_evt;
+  logic                                             commit_evt;
+  logic [SLOT_W-1:0]                                commit_evt_slot;
+  logic [GEN_W-1:0]                                 commit_evt_gen;
   logic                                             idle;
 
   spb_profile_mgr u_dut (
@@ -77,6 +80,9 @@ module fv_refcount
     .et_rsp_data      (et_rsp_data),
     .shadow_free_evt  (shadow_free_evt),
     .validate_done_evt(validate_done_evt),
+    .commit_evt       (commit_evt),
+    .commit_evt_slot  (commit_evt_slot),
+    .commit_evt_gen   (commit_evt_gen),
     .idle             (idle)
   );
 
@@ -89,6 +95,7 @@ module fv_refcount
   logic [NUM_COPIES-1:0][1:0]       releases;
   logic [NUM_COPIES-1:0]            release_legal;
   logic [NUM_ETAB_PORTS-1:0]        read_legal;
+  logic                             accept_room;
 
   always_comb begin
     for (int c = 0; c < NUM_COPIES; c++) begin
@@ -99,6 +106,14 @@ module fv_refcount
         end
       end
       release_legal[c] = held_q[c] >= (REF_W + 1)'(releases[c]);
+    end
+
+    // The job side holds far fewer jobs than the largest count
+    accept_room = 1'b1;
+    for (int c = 0; c < NUM_COPIES; c++) begin
+      if (held_q[c] >= (REF_W + 1)'((1 << REF_W) - 1)) begin
+        accept_room = 1'b0;
+      end
     end
 
     // A job reads its copy before it releases it
@@ -180,6 +195,8 @@ module fv_refcount
   m_et_held: assume property (@(posedge clk) et_held);
 
   m_release: assume property (@(posedge clk) &release_legal);
+
+  m_accept_room: assume property (@(posedge clk) !acc_valid || accept_room);
 
   m_read: assume property (@(posedge clk) &read_legal);
 

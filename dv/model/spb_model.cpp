@@ -301,7 +301,8 @@ Completion run_job(const Job& job, const CopyView& copy, HarqProc* harq, const D
   std::vector<int8_t> tx(job.input.begin(), job.input.begin() + job.length);
   std::vector<int8_t> stream = depuncture(prof, rv, tx);
   const size_t bits = size_t(prof.n) * prof.m;
-  const bool match = harq->valid && harq->slot == job.slot && harq->gen == copy.gen && harq->llr.size() == bits;
+  const bool match = harq->valid && harq->slot == job.slot && harq->gen == copy.gen && harq->commits == copy.commits &&
+                     harq->llr.size() == bits;
   if (job.new_data) {
     harq_combine(harq->llr, stream, true);
   } else if (match) {
@@ -314,6 +315,7 @@ Completion run_job(const Job& job, const CopyView& copy, HarqProc* harq, const D
   harq->valid = true;
   harq->slot = job.slot;
   harq->gen = copy.gen;
+  harq->commits = copy.commits;
   c.harq_written = true;
 
   DecodeResult res = decode(prof, copy.der, harq->llr, hooks);
@@ -374,6 +376,7 @@ void SlotModel::reset() {
   }
   active_ = 0;
   gen_ = 0;
+  commits_ = 0;
   committed_ = false;
   edge_ptr_ = 0;
   shadow_free_ = false;
@@ -425,6 +428,7 @@ ApbResult SlotModel::write(uint32_t offset, uint32_t data) {
         active_ = shadow();
         gen_ = (gen_ + 1) & 0xFF;
         copy_[active_].gen = gen_;
+        copy_[active_].commits = ++commits_;
         committed_ = true;
         if (copy_[shadow()].refcnt == 0) shadow_free_ = true;
       } else {
@@ -540,6 +544,7 @@ CopyView SlotModel::accept() {
   v.bad = committed_ && act.state == SHADOW_BAD;
   v.prof_cause = act.cause;
   v.gen = committed_ ? act.gen : gen_;
+  v.commits = committed_ ? act.commits : commits_;
   if (committed_) {
     v.prof = act.prof;
     v.der = act.der;

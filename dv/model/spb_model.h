@@ -104,14 +104,18 @@ struct CopyView {
   bool bad = false;
   int prof_cause = PROF_OK;
   int gen = 0;
+  long commits = 0;            // commits of the slot, without the wrap of gen
   Profile prof;
   Derived der;
 };
 
+// A buffer combines only under the copy that wrote it. Commits are counted
+// without a wrap, so a tag 256 commits old never matches.
 struct HarqProc {
   bool valid = false;
   int slot = 0;
   int gen = 0;
+  long commits = 0;
   std::vector<int8_t> llr;   // N.m in codeword order
 };
 
@@ -218,6 +222,7 @@ class SlotModel {
     int refcnt = 0;
     int layers = 0;
     int gen = 0;
+    long commits = 0;
     Profile prof;
     Derived der;
   };
@@ -228,6 +233,7 @@ class SlotModel {
   Copy copy_[2];
   int active_ = 0;
   int gen_ = 0;
+  long commits_ = 0;
   bool committed_ = false;
   uint32_t edge_ptr_ = 0;
   bool shadow_free_ = false;

@@ -16,6 +16,7 @@ struct Slot {
   bool committed = false;
   bool good = false;
   int gen = 0;
+  long commits = 0;   // without the wrap of gen
   int copy = 0;
   spb::Profile prof;
   HdrImage hdr;
@@ -31,6 +32,7 @@ inline void commit_slot(Slot* slots, int s, Rng& rng, int max_bits, bool new_sha
   Slot& slot = slots[s];
   slot.committed = true;
   slot.gen = (slot.gen + 1) & 0xFF;
+  ++slot.commits;
   slot.copy = s * 2 + ((slot.copy & 1) ^ 1);
   slot.good = true;
   if (new_shape || slot.prof.n == 0) slot.prof = random_shape(rng, max_bits);

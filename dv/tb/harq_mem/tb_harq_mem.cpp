@@ -38,6 +38,7 @@ struct Options {
   int abort_failed = 0;    // percent of failed jobs aborted in the core
   int abort_core = 0;      // percent of good jobs aborted after their stream, as the next job is issued
   int max_bits   = 4096;
+  int wrap       = 0;      // percent of jobs preceded by 256 commits on their slot, with nothing in flight
 };
 
 Slot slots[tb::kSlots];
@@ -62,6 +63,7 @@ struct Job {
 
   // At acceptance
   JobRec rec;
+  long commits = 0;
   HdrImage hdr;
   uint32_t derived = 0;
   spb::Profile prof;
@@ -86,10 +88,13 @@ struct Job {
 std::vector<Job> jobs;          // by sequence number
 std::deque<Job> to_send;
 
+// A buffer matches only the commit that wrote it, so a tag 256 commits old
+// never combines
 struct Proc {
   bool valid = false;
   int slot = 0;
   int gen = 0;
+  long commits = 0;
   std::vector<int8_t> llr;
 };
 Proc procs[16];
@@ -203,7 +208,8 @@ void combine(Job& j) {
   Proc& p = procs[j.harq];
   const std::vector<int8_t> stream = spb::depuncture(j.prof, j.rv, j.tx);
   const size_t bits = size_t(j.prof.n) * size_t(j.prof.m);
-  const bool match = p.valid && p.slot == j.slot && p.gen == j.rec.gen && p.llr.size() == bits;
+  const bool match = p.valid && p.slot == j.slot && p.gen == j.rec.gen && p.commits == j.commits &&
+                     p.llr.size() == bits;
   std::vector<int8_t> buffer = p.llr;
   j.erased = false;
   if (j.new_data) {
@@ -223,6 +229,7 @@ void finish_stream(Job& j) {
   p.valid = true;
   p.slot = j.slot;
   p.gen = j.rec.gen;
+  p.commits = j.commits;
   p.llr = j.combined;
 }
 
@@ -242,6 +249,7 @@ struct Counts {
   int aborts_core = 0;
   int erased = 0;
   int combined = 0;
+  int wraps = 0;
 };
 
 void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
@@ -259,6 +267,8 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
   std::vector<uint64_t> seen_packet;
   uint64_t quiet = 0;
   const int total = options.jobs;
+  std::deque<std::pair<int, int>> commit_events;   // slot, new generation
+  bool wrap_wait = false;
 
   // An abort with no job in the block does nothing
   bench->abort_valid = 1;
@@ -268,18 +278,39 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
 
   while (n.packets < total) {
     // Burst source
-    if (!sending && !to_send.empty()) {
+    // Commits give the block their events one per cycle, and a burst waits
+    // for them. A wrap of 256 commits waits until no job is in the block, as
+    // a held copy refuses the second commit after it.
+    if (!sending && !wrap_wait && !to_send.empty()) {
       current = to_send.front();
       to_send.pop_front();
-      if (tb::chance(rng, options.commits)) {
-        const int s = current.slot < tb::kGoodSlots ? current.slot : 0;
-        tb::commit_slot(slots, s, rng, options.max_bits, tb::chance(rng, 30));
+      wrap_wait = current.kind != BAD_SLOT && tb::chance(rng, options.wrap);
+      if (!wrap_wait) {
+        if (tb::chance(rng, options.commits)) {
+          const int s = current.slot < tb::kGoodSlots ? current.slot : 0;
+          tb::commit_slot(slots, s, rng, options.max_bits, tb::chance(rng, 30));
+          commit_events.emplace_back(s, slots[s].gen);
+        }
+        build_burst(current);
+        sending = true;
+        beat = 0;
       }
+    }
+    if (wrap_wait && n.packets == int(jobs.size())) {
+      for (int i = 0; i < 256; ++i) {
+        tb::commit_slot(slots, current.slot, rng, options.max_bits, false);
+        commit_events.emplace_back(current.slot, slots[current.slot].gen);
+      }
+      ++n.wraps;
+      wrap_wait = false;
       build_burst(current);
       sending = true;
       beat = 0;
     }
-    if (sending && !in_valid && !tb::chance(rng, options.bp)) in_valid = true;
+    bench->commit_evt = !commit_events.empty();
+    bench->commit_evt_slot = commit_events.empty() ? 0 : uint8_t(commit_events.front().first);
+    bench->commit_evt_gen = commit_events.empty() ? 0 : uint8_t(commit_events.front().second);
+    if (sending && !in_valid && commit_events.empty() && !tb::chance(rng, options.bp)) in_valid = true;
     bench->axis_in_tvalid = in_valid;
     bench->axis_in_tdata = sending ? current.beats[size_t(beat)] : rng();
     bench->axis_in_tuser = sending && beat == 0 ? tb::burst_tuser(current) : rng() & 0xFFFFFFFFFFFFull;
@@ -394,6 +425,7 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
       current.rec.slot = current.slot;
       current.rec.copy = slot.copy;
       current.rec.gen = slot.gen;
+      current.commits = slot.commits;
       current.rec.copy_ok = slot_cause(slot) == spb::CAUSE_NONE;
       current.rec.copy_cause = slot_cause(slot);
       current.rec.rv = current.rv;
@@ -556,8 +588,10 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
       tb::fail(test_name, "no progress for 200000 cycles");
     }
     bench.tick();
+    if (!commit_events.empty()) commit_events.pop_front();
   }
 
+  if (options.wrap > 0 && n.wraps == 0) tb::fail(test_name, "no wrap of 256 commits");
   if (options.late > 0 && n.aborts_late == 0) tb::fail(test_name, "no abort written while a packet was under way");
   if (options.abort_failed > 0 && n.aborts_failed == 0) tb::fail(test_name, "no abort of a job that failed a check");
   if (options.abort_core > 0 && n.aborts_core == 0) tb::fail(test_name, "no abort of a job after its stream");
@@ -573,6 +607,7 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
       tb::fail(test_name, "activity after the last packet");
     bench.tick();
   }
+  std::printf("%d wraps of 256 commits\n", n.wraps);
   std::printf("%d jobs, %d retransmissions combined, %d erased, %d aborted before and %d during the stream, "
               "%d after it, %d aborts during a packet, %d of failed jobs, %d burst errors, %llu cycles\n",
               n.accepted, n.combined, n.erased, n.aborts_pre, n.aborts_mid, n.aborts_core, n.aborts_late, n.aborts_failed,
@@ -601,6 +636,7 @@ int main(int argc, char** argv) {
   options.abort_failed = int(tb::plusarg(argc, argv, "abort_failed", 0));
   options.abort_core = int(tb::plusarg(argc, argv, "abort_core", 0));
   options.max_bits = int(tb::plusarg(argc, argv, "max_bits", 4096));
+  options.wrap = int(tb::plusarg(argc, argv, "wrap", 0));
   if (options.procs < 1 || options.procs > 16) tb::fail(test_name, "procs out of range");
 
   tb::init_slots(slots, rng, options.max_bits);
@@ -616,6 +652,7 @@ int main(int argc, char** argv) {
   bench->core_out_valid = 0;
   bench->axis_out_tready = 0;
   bench->abort_valid = 0;
+  bench->commit_evt = 0;
   bench->enable = 1;
   bench.reset(5);
 

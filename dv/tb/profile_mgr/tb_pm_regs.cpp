@@ -322,34 +322,42 @@ void test_commit_race(Bench& b) {
   validate(b, 2);
   const int old_gen = active_gen(b.slot_status(2));
 
-  // One job in the commit cycle, one in the cycle after
+  // A job waiting from the setup phase is accepted in the commit cycle. The
+  // next one is held in the cycle after the commit and then takes the new copy.
   Bench::Accept race{}, after{};
   int phase = 0;
+  int after_waits = 0;
   b.drive = [&]() {
-    const bool access = b.top->apb_psel && b.top->apb_penable
-                     && b.top->apb_paddr == SPB_SLOT_ADDR(2, SPB_SLOT_CMD);
+    const bool command = b.top->apb_psel && b.top->apb_paddr == SPB_SLOT_ADDR(2, SPB_SLOT_CMD);
     b.top->acc_valid = 0;
-    if (access && phase == 0) {
+    if (command && phase == 0) {
       b.top->acc_valid = 1;
       b.top->acc_slot = 2;
       b.top->acc_op = SPB_OP_DECODE;
       b.top->eval();
-      if (!b.top->apb_pready || !b.top->acc_ready) fail("commit and job not in the same cycle");
-      race = {b.top->acc_copy, b.top->acc_gen, b.top->acc_cause, bool(b.top->acc_ok)};
-      phase = 1;
+      if (b.top->apb_penable) {
+        if (!b.top->apb_pready || !b.top->acc_ready) fail("commit and job not in the same cycle");
+        race = {b.top->acc_copy, b.top->acc_gen, b.top->acc_cause, bool(b.top->acc_ok)};
+        phase = 1;
+      }
     } else if (phase == 1) {
       b.top->acc_valid = 1;
       b.top->acc_slot = 2;
       b.top->eval();
-      after = {b.top->acc_copy, b.top->acc_gen, b.top->acc_cause, bool(b.top->acc_ok)};
-      phase = 2;
+      if (b.top->acc_ready) {
+        after = {b.top->acc_copy, b.top->acc_gen, b.top->acc_cause, bool(b.top->acc_ok)};
+        phase = 2;
+      } else {
+        ++after_waits;
+      }
     }
   };
   commit(b, 2);
-  b.step();
+  for (int i = 0; i < 8 && phase == 1; ++i) b.step();
   b.drive = nullptr;
   b.top->acc_valid = 0;
   if (phase != 2) fail("race not driven");
+  if (after_waits == 0) fail("job accepted in the cycle after the commit");
   if (race.copy != old_copy || race.gen != old_gen) fail("job in the commit cycle took copy %d gen %d", race.copy, race.gen);
   if (after.copy != (old_copy ^ 1) || after.gen != ((old_gen + 1) & 0xFF))
     fail("job after the commit took copy %d gen %d", after.copy, after.gen);
@@ -368,12 +376,12 @@ void test_commit_race(Bench& b) {
   validate(b, 2);
   phase = 0;
   b.drive = [&]() {
-    const bool access = b.top->apb_psel && b.top->apb_penable
-                     && b.top->apb_paddr == SPB_SLOT_ADDR(2, SPB_SLOT_CMD);
-    b.top->acc_valid = access && phase == 0;
+    const bool command = b.top->apb_psel && b.top->apb_paddr == SPB_SLOT_ADDR(2, SPB_SLOT_CMD);
+    b.top->acc_valid = command && phase == 0;
     b.top->acc_slot = 2;
-    if (access && phase == 0) {
+    if (command && phase == 0 && b.top->apb_penable) {
       b.top->eval();
+      if (!b.top->acc_ready) fail("job not accepted in the commit cycle");
       race = {b.top->acc_copy, b.top->acc_gen, b.top->acc_cause, bool(b.top->acc_ok)};
       phase = 1;
     }
@@ -537,9 +545,10 @@ void test_refcount(Bench& b) {
   for (int i = 0; i < 3; ++i) b.accept(0);
   if (count(0) != 3) fail("count after three jobs");
 
-  // Accept and release on one copy in one cycle
+  // Accept and release on one copy in one cycle, after the lookup cycle
   b.top->acc_valid = 1;
   b.top->acc_slot = 0;
+  b.step();
   b.top->rel_valid = 1;
   b.top->rel_copy = uint8_t(c0);
   b.step();
@@ -555,6 +564,7 @@ void test_refcount(Bench& b) {
   b.accept(1);
   b.top->acc_valid = 1;
   b.top->acc_slot = 1;
+  b.step();
   b.top->rel_valid = 1;
   b.top->rel_copy = uint8_t(c0);
   b.step();
@@ -562,23 +572,10 @@ void test_refcount(Bench& b) {
   b.top->rel_valid = 0;
   if (count(0) != 0 || count(1) != 2) fail("accept and release on two copies");
 
-  // Largest count holds acceptance back
+  // Largest count. The job side never holds that many jobs, and the bound
+  // checker asserts that no job is accepted at it.
   for (int i = 0; i < 253; ++i) b.accept(1);
   if (count(1) != 255) fail("count %d, expected 255", count(1));
-  // The request waits, as a handshake must, until a release makes room
-  b.top->acc_valid = 1;
-  b.top->acc_slot = 1;
-  b.top->clk = 0;
-  b.top->eval();
-  if (b.top->acc_ready) fail("acceptance ready at count 255");
-  b.step();
-  b.release(c1);
-  b.top->clk = 0;
-  b.top->eval();
-  if (!b.top->acc_ready) fail("acceptance not ready after a release at count 255");
-  b.step();
-  b.top->acc_valid = 0;
-  if (count(1) != 255) fail("count after release and accept at the limit");
   for (int i = 0; i < 255; i += 2) {
     if (i + 1 < 255) b.release_two(c1, c1);
     else b.release(c1);
@@ -586,6 +583,45 @@ void test_refcount(Bench& b) {
   if (count(1) != 0) fail("count did not return to zero");
   note("%llu jobs, %llu releases checked", (unsigned long long)score->acc_checked,
        (unsigned long long)score->release_checked);
+}
+
+// -----------------------------------------------------------------------------
+// Acceptance ready from a register
+// -----------------------------------------------------------------------------
+// Ready must not follow the requested slot or operation within a cycle, also
+// with one copy at a large count.
+void test_ready_registered(Bench& b) {
+  auto score = start(b);
+  const spb::Profile prof = load_case("small64.prof");
+  const int c0 = install(b, 0, prof);
+  const int c1 = install(b, 1, prof);
+  (void)c0;
+  for (int i = 0; i < 255; ++i) b.accept(1);
+
+  int changes = 0;
+  for (int cycle = 0; cycle < 64; ++cycle) {
+    b.top->acc_valid = 1;
+    b.top->acc_slot = 0;
+    b.top->acc_op = SPB_OP_DECODE;
+    b.top->clk = 0;
+    b.top->eval();
+    const bool first = b.top->acc_ready;
+    for (int slot = 1; slot < kSlots; ++slot) {
+      b.top->acc_slot = slot;
+      b.top->acc_op = slot & 1;
+      b.top->eval();
+      if (bool(b.top->acc_ready) != first) ++changes;
+    }
+    b.top->acc_slot = 0;
+    b.top->acc_op = SPB_OP_DECODE;
+    b.top->eval();
+    b.step();
+  }
+  b.top->acc_valid = 0;
+  b.step();
+  if (changes != 0) fail("acceptance ready followed the requested slot within a cycle %d times", changes);
+  for (int i = 0; i < 255; ++i) b.release(c1);
+  note("%llu jobs checked", (unsigned long long)score->acc_checked);
 }
 
 // -----------------------------------------------------------------------------

@@ -22,6 +22,7 @@ void test_commit_race(Bench& b);
 void test_refuse(Bench& b);
 void test_r2(Bench& b);
 void test_refcount(Bench& b);
+void test_ready_registered(Bench& b);
 void test_shadow_free(Bench& b);
 void test_generation(Bench& b);
 
@@ -933,6 +934,7 @@ const std::vector<TestEntry>& tests() {
       {"pm_refuse", test_refuse},
       {"pm_r2", test_r2},
       {"pm_refcount", test_refcount},
+      {"pm_ready_registered", test_ready_registered},
       {"pm_shadow_free", test_shadow_free},
       {"pm_generation", test_generation},
       {"pm_reset_mid", test_reset_mid},

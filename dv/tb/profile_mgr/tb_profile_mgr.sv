@@ -78,6 +78,9 @@ module tb_profile_mgr
   output spb_etab_word_t [NUM_ETAB_PORTS-1:0]       et_rsp_data,
   output logic [NUM_SLOTS-1:0]                      shadow_free_evt,
   output logic [NUM_SLOTS-1:0]                      validate_done_evt,
+  output logic                                      commit_evt,
+  output logic [SLOT_W-1:0]                         commit_evt_slot,
+  output logic [GEN_W-1:0]                          commit_evt_gen,
   output logic                                      prof_idle,
   output logic                                      rst_sync_n
 );
@@ -176,6 +179,9 @@ module tb_profile_mgr
     .et_rsp_data      (et_rsp_data),
     .shadow_free_evt  (shadow_free_evt),
     .validate_done_evt(validate_done_evt),
+    .commit_evt       (commit_evt),
+    .commit_evt_slot  (commit_evt_slot),
+    .commit_evt_gen   (commit_evt_gen),
     .idle             (prof_idle)
   );
 

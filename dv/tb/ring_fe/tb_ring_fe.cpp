@@ -362,6 +362,7 @@ int main(int argc, char** argv) {
   }
 
   top.enable = 0;
+  top.commit_evt = 0;
   top.acc_ready = 0;
   top.core_job_ready = 0;
   top.core_llr_ready = 0;
