@@ -101,6 +101,21 @@ The findings and their status are listed below.
      - medium
      - A layer holds one to eight rows, closed by a layer_last bit in the edge entry; idle lanes stay unused.
      - pm_derived_short256 and pm_derived_rate56; short256 frames in the dec_core tests.
+   * - R17
+     - A HARQ buffer is tagged with its slot and an 8-bit generation, so after 256 further commits of the slot a retransmission combines with a buffer written under another copy and reports it not erased.
+     - high
+     - Every commit clears the valid flag of each process tagged with the slot and the new generation, in both builds.
+     - harq_gen_wrap (unit), harq_gen_wrap_offload and harq_gen_wrap_inline (256 commits between two transmissions of one process).
+   * - R18
+     - Job acceptance is one combinational path from the descriptor or TUSER slot through the copy and count selects to the acceptance fire, the job queue write and the count updates; in Inline TUSER reaches TREADY.
+     - medium
+     - The profile manager answers from a registered lookup with a registered ready; no job is accepted in the cycle after a commit. The count saturation check, which cannot fire, is a bound checker assertion.
+     - pm_ready_registered, pm_commit_race; refcount.sby.
+   * - R19
+     - Output writes and HARQ streams run one request at a time in the Offload sequencer and result path.
+     - medium
+     - Measured and kept, because the decoder core sets the pace: back-to-back test-code jobs through the Offload top take 3,291 cycles per codeword with a 200-cycle memory latency and 3,287 with none (target 3,600). The HARQ lock wait path, which serialized streams never use, is removed.
+     - offload_slow_memory.
 
 2. Open Points
 ==============
