@@ -1,13 +1,13 @@
 // =============================================================================
-// spb_harq_ctl.sv : HARQ process locks, identity and validity
+// spb_harq_ctl.sv : HARQ process holders, identity and validity
 // =============================================================================
 
 // One HARQ stream runs at a time in each build and holds its process from
 // the grant to the release, so a request always finds its process free and
-// is granted at once; the bound checker asserts it. The identity of a process
-// is checked in the grant cycle and updated when the holder releases it. A commit clears every buffer tagged with the slot and the new
-// generation, because such a tag was written 256 commits earlier under
-// another copy.
+// is granted at once, as the bound checker asserts. The identity of a
+// process is checked in the grant cycle and updated at the release. A commit
+// clears every buffer tagged with the slot and the new generation, because
+// such a tag was written 256 commits earlier under another copy.
 module spb_harq_ctl
   import spb_pkg::*;
 (
@@ -38,7 +38,6 @@ module spb_harq_ctl
   input  logic [GEN_W-1:0]    commit_gen
 );
 
-  logic [NUM_HARQ-1:0]              lock_q;
   logic [NUM_HARQ-1:0]              begun_q;
   logic [NUM_HARQ-1:0]              valid_q;
   logic [NUM_HARQ-1:0][SLOT_W-1:0]  slot_q;
@@ -71,16 +70,13 @@ module spb_harq_ctl
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_q  <= '0;
       begun_q <= '0;
       valid_q <= '0;
     end else begin
       for (int p = 0; p < NUM_HARQ; p++) begin
         if (lock_grant && lock_proc == HARQ_W'(unsigned'(p))) begin
-          lock_q[p]  <= 1'b1;
           begun_q[p] <= 1'b0;
         end else if (rel_valid && rel_proc == HARQ_W'(unsigned'(p))) begin
-          lock_q[p]  <= 1'b0;
           begun_q[p] <= 1'b0;
           if (rel_ok) begin
             valid_q[p] <= 1'b1;

@@ -11,7 +11,6 @@ bind spb_harq_ctl spb_harq_ctl_checker u_harq_ctl_checker (
   .wb_proc    (wb_proc),
   .rel_valid  (rel_valid),
   .rel_proc   (rel_proc),
-  .lock_q      (lock_q),
   .lock_req    (lock_req),
   .lock_slot   (lock_slot),
   .lock_gen    (lock_gen),

@@ -1,5 +1,5 @@
 // =============================================================================
-// spb_harq_ctl_checker.sv : assertions of the HARQ process locks
+// spb_harq_ctl_checker.sv : assertions of the HARQ process holders
 // =============================================================================
 
 module spb_harq_ctl_checker
@@ -13,7 +13,6 @@ module spb_harq_ctl_checker
   input  logic [HARQ_W-1:0]   wb_proc,
   input  logic                rel_valid,
   input  logic [HARQ_W-1:0]   rel_proc,
-  input  logic [NUM_HARQ-1:0] lock_q,
   input  logic                lock_req,
   input  logic [SLOT_W-1:0]   lock_slot,
   input  logic [GEN_W-1:0]    lock_gen,
@@ -24,9 +23,22 @@ module spb_harq_ctl_checker
   input  logic [NUM_HARQ-1:0] stale
 );
 
+  // Holders, from the grants and releases
   logic [NUM_HARQ-1:0] locked;
 
-  assign locked = lock_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked <= '0;
+    end else begin
+      for (int p = 0; p < NUM_HARQ; p++) begin
+        if (lock_grant && lock_proc == HARQ_W'(unsigned'(p))) begin
+          locked[p] <= 1'b1;
+        end else if (rel_valid && rel_proc == HARQ_W'(unsigned'(p))) begin
+          locked[p] <= 1'b0;
+        end
+      end
+    end
+  end
 
   a_grant_free: assert property (@(posedge clk) disable iff (!rst_n)
     lock_grant |-> !locked[lock_proc]);
@@ -50,15 +62,9 @@ module spb_harq_ctl_checker
   a_stale_cleared: assert property (@(posedge clk) disable iff (!rst_n)
     |stale |=> (valid_q & $past(stale)) == '0);
 
-  // Checked from the second edge in reset, once the reset has been applied
-  logic reset_held_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    reset_held_q <= !rst_n;
-  end
-
-  a_reset_free: assert property (@(posedge clk)
-    !rst_n && reset_held_q |-> locked == '0);
+  // One stream at a time, so at most one holder
+  a_one_holder: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(locked));
 
   // ---------------------------------------------------------------------------
   // Cover points
