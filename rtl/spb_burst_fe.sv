@@ -101,7 +101,7 @@ module spb_burst_fe
   logic store_open;
 
   assign store_open     = copy_ok_q && !fail_q && !over_q;
-  assign acc_valid      = live_q && axis_in_tvalid && !busy_q && enable && buf_wr_ready;
+  assign acc_valid      = axis_in_tvalid && !busy_q && enable && buf_wr_ready;
   assign hdr_fire       = acc_valid && acc_ready;
   assign axis_in_tready = live_q && (busy_q ? active_q && (buf_wr_ready || !store_open)
                                             : enable && buf_wr_ready && acc_ready);

@@ -82,16 +82,6 @@ module spb_profile_mgr
     return {slot, bit_sel};
   endfunction
 
-  logic live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Slot views
   // ---------------------------------------------------------------------------
@@ -291,9 +281,10 @@ module spb_profile_mgr
   // Acceptance, release and commit
   // ---------------------------------------------------------------------------
   // The active copy of the requested slot is looked up into registers, and
-  // ready follows one cycle later. No job is accepted in the cycle after a
-  // commit, so the lookup always matches the slot state at acceptance. A job
-  // accepted in the cycle of a commit takes the old copy.
+  // ready follows one cycle later, at the earliest in the second cycle after
+  // reset. No job is accepted in the cycle after a commit, so the lookup
+  // always matches the slot state at acceptance. A job accepted in the cycle
+  // of a commit takes the old copy.
   logic [COPY_W-1:0]        look_index;
   spb_cause_e               look_cause;
   logic                     acc_ready_q;
@@ -322,7 +313,7 @@ module spb_profile_mgr
     if (!rst_n) begin
       acc_ready_q <= 1'b0;
     end else begin
-      acc_ready_q <= live_q && acc_valid && !acc_fire && !cmd_commit;
+      acc_ready_q <= acc_valid && !acc_fire && !cmd_commit;
     end
   end
 

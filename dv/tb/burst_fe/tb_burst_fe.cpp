@@ -158,6 +158,7 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
   int abort_wait = -1;           // cycles until the abort of the held job
   uint64_t quiet = 0;
 
+  bool acc_waited = false;   // ready follows a cycle of acc_valid, as in the profile manager
   while (jobs_done < options.bursts || data_checked < data_expected) {
     // Source
     if (!sending && !to_send.empty()) {
@@ -177,7 +178,7 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
 
     // Profile manager answers for the slot on the header
     const Slot& slot = slots[sending ? current.slot : 0];
-    bench->acc_ready = !tb::chance(rng, options.bp);
+    bench->acc_ready = acc_waited && !tb::chance(rng, options.bp);
     tb::drive_acc(bench.operator->(), slot);
 
     // Consumers
@@ -213,6 +214,7 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
 
     const bool beat_fire = bench->axis_in_tvalid && bench->axis_in_tready;
     const bool acc_fire = bench->acc_valid && bench->acc_ready;
+    acc_waited = bench->acc_valid && !acc_fire;
     if (bench->acc_valid && !(bench->axis_in_tvalid && sending && beat == 0))
       tb::fail(test_name, "acc_valid without a header beat");
     if (acc_fire != (beat_fire && beat == 0))

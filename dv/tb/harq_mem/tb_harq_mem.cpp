@@ -269,6 +269,7 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
   const int total = options.jobs;
   std::deque<std::pair<int, int>> commit_events;   // slot, new generation
   bool wrap_wait = false;
+  bool acc_waited = false;   // ready follows a cycle of acc_valid, as in the profile manager
 
   // An abort with no job in the block does nothing
   bench->abort_valid = 1;
@@ -318,7 +319,7 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
     bench->enable = 1;
 
     const Slot& slot = slots[sending ? current.slot : 0];
-    bench->acc_ready = !tb::chance(rng, options.bp / 2);
+    bench->acc_ready = acc_waited && !tb::chance(rng, options.bp / 2);
     tb::drive_acc(bench.operator->(), slot);
 
     // Abort plans: the victim must be the oldest job without a packet. A victim
@@ -418,6 +419,7 @@ void run(tb::Bench<Vtb_harq_mem>& bench, const Options& options) {
     // Acceptance and burst beats
     const bool beat_fire = bench->axis_in_tvalid && bench->axis_in_tready;
     const bool acc_fire = bench->acc_valid && bench->acc_ready;
+    acc_waited = bench->acc_valid && !acc_fire;
     if (acc_fire != (beat_fire && beat == 0)) tb::fail(test_name, "header beat and acceptance out of step");
     if (acc_fire) {
       current.rec.seq = int(jobs.size());
