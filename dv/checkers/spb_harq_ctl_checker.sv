@@ -1,5 +1,5 @@
 // =============================================================================
-// spb_harq_ctl_checker.sv : assertions of the HARQ process locks
+// spb_harq_ctl_checker.sv : assertions of the HARQ process holders
 // =============================================================================
 
 module spb_harq_ctl_checker
@@ -13,12 +13,32 @@ module spb_harq_ctl_checker
   input  logic [HARQ_W-1:0]   wb_proc,
   input  logic                rel_valid,
   input  logic [HARQ_W-1:0]   rel_proc,
-  input  logic [NUM_HARQ-1:0] lock_q
+  input  logic                lock_req,
+  input  logic [SLOT_W-1:0]   lock_slot,
+  input  logic [GEN_W-1:0]    lock_gen,
+  input  logic                commit_valid,
+  input  logic [SLOT_W-1:0]   commit_slot,
+  input  logic [GEN_W-1:0]    commit_gen,
+  input  logic [NUM_HARQ-1:0] valid_q,
+  input  logic [NUM_HARQ-1:0] stale
 );
 
+  // Holders, from the grants and releases
   logic [NUM_HARQ-1:0] locked;
 
-  assign locked = lock_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked <= '0;
+    end else begin
+      for (int p = 0; p < NUM_HARQ; p++) begin
+        if (lock_grant && lock_proc == HARQ_W'(unsigned'(p))) begin
+          locked[p] <= 1'b1;
+        end else if (rel_valid && rel_proc == HARQ_W'(unsigned'(p))) begin
+          locked[p] <= 1'b0;
+        end
+      end
+    end
+  end
 
   a_grant_free: assert property (@(posedge clk) disable iff (!rst_n)
     lock_grant |-> !locked[lock_proc]);
@@ -35,15 +55,16 @@ module spb_harq_ctl_checker
   a_write_held: assert property (@(posedge clk) disable iff (!rst_n)
     wb_begin |-> locked[wb_proc]);
 
-  // Checked from the second edge in reset, once the reset has been applied
-  logic reset_held_q = 1'b0;
+  // A job of the new generation reaches the lock only after the commit event
+  a_commit_before_lock: assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid && lock_req |-> !(lock_slot == commit_slot && lock_gen == commit_gen));
 
-  always_ff @(posedge clk) begin
-    reset_held_q <= !rst_n;
-  end
+  a_stale_cleared: assert property (@(posedge clk) disable iff (!rst_n)
+    |stale |=> (valid_q & $past(stale)) == '0);
 
-  a_reset_free: assert property (@(posedge clk)
-    !rst_n && reset_held_q |-> locked == '0);
+  // One stream at a time, so at most one holder
+  a_one_holder: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(locked));
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -53,5 +74,8 @@ module spb_harq_ctl_checker
 
   c_write_back: cover property (@(posedge clk) disable iff (!rst_n)
     wb_begin);
+
+  c_stale_tag: cover property (@(posedge clk) disable iff (!rst_n)
+    |(stale & valid_q));
 
 endmodule
