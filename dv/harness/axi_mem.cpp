@@ -106,8 +106,8 @@ bool AxiMem::idle() const {
 }
 
 int AxiMem::latency() {
-  if (bench_.chance(50)) return bench_.range(0, 2);
-  return bench_.range(0, max_latency);
+  if (bench_.chance(50)) return min_latency + bench_.range(0, std::min(2, max_latency));
+  return min_latency + bench_.range(0, max_latency);
 }
 
 // -----------------------------------------------------------------------------

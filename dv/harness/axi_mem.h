@@ -61,6 +61,7 @@ class AxiMem : public Agent {
   // Traffic shape
   Traffic traffic;
   int max_latency = 12;
+  int min_latency = 0;  // fixed part of every read and write latency
   void hold_reads(bool hold) { hold_reads_ = hold; }
   void hold_writes(bool hold) { hold_writes_ = hold; }
   // Read data of a burst on [lo, hi) waits while the gate returns true
