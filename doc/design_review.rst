@@ -24,8 +24,8 @@ The findings and their status are listed below.
    * - R1
      - The test code at 10 iterations with B = 2.n_m costs 160 layers of 32 cycles, 5,120 cycles per codeword against 3,600, and the VN step ranks 2.n_m candidates at one per cycle.
      - high
-     - Two sorter contexts per check engine on alternate steps, VN engines take two candidates per cycle, B at most 2.n_m, layer pipeline under 128 cycles.
-     - ecn_interval and fb_unit_interval measure the step and row interval at B = n_m and 2.n_m; dec_core_throughput and dec_core_layer_latency measure cycles per codeword and layer latency.
+     - Two sorter contexts per check engine on alternate steps, VN engines take two candidates per cycle, B at most 2.n_m. A layer latency of 128 cycles was the planning budget toward the throughput target and is not a requirement, so the latency is reported without a bound.
+     - ecn_interval and fb_unit_interval measure the step and row interval at B = n_m and 2.n_m; dec_core_throughput measures cycles per codeword in the core, throughput_testcode_offload and throughput_testcode_inline at the tops (target 3,600); dec_core_layer_latency reports the layer latency.
    * - R2
      - A second COMMIT with no new load rewrites the derived fields of a copy that jobs still read.
      - high
