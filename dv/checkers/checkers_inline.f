@@ -25,3 +25,4 @@ dv/checkers/spb_ecn_checker.sv
 dv/checkers/spb_ecn_bind.sv
 dv/checkers/spb_syndrome_checker.sv
 dv/checkers/spb_syndrome_bind.sv
+dv/checkers/spb_cn_array_monitor.sv

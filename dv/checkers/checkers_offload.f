@@ -46,3 +46,4 @@ dv/checkers/spb_encoder_checker.sv
 dv/checkers/spb_encoder_bind.sv
 dv/checkers/spb_job_router_checker.sv
 dv/checkers/spb_job_router_bind.sv
+dv/checkers/spb_cn_array_monitor.sv

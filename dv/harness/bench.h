@@ -87,6 +87,10 @@ class Bench {
   // Cycle budget of the whole test; the watchdog fails the test on expiry
   void set_budget(uint64_t cycles) { budget_ = cycles; }
 
+  // Figure printed on the PASS line
+  void set_summary(const std::string& text) { summary_ = text; }
+  const std::string& summary() const { return summary_; }
+
   void step(int cycles = 1);
   template <class Cond>
   uint64_t wait_until(Cond cond, uint64_t max_cycles, const std::string& what) {
@@ -136,6 +140,7 @@ class Bench {
   std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
   uint64_t budget_ = 200000;
+  std::string summary_;
   bool rst_n_ = false;
   bool powered_up_ = false;
   int edges_since_release_ = 0;

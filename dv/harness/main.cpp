@@ -9,6 +9,7 @@
 
 #include "bench.h"
 #include "env.h"
+#include "h_check.h"
 #include "tests.h"
 
 namespace tb {
@@ -86,11 +87,13 @@ int main(int argc, char** argv) {
   std::fflush(stdout);
 
   uint64_t cycles = 0;
+  std::string summary;
   try {
     tb::Bench bench(test, seed, options);
     bench.set_budget(it->second.budget);
     try {
       it->second.body(bench);
+      tb::h_check_run(test);
     } catch (const tb::TestFailure& error) {
       std::printf("FAIL %s: %s (cycle %llu)\n", test.c_str(), error.what(), (unsigned long long)bench.cycle());
       return 1;
@@ -100,10 +103,12 @@ int main(int argc, char** argv) {
       return 1;
     }
     cycles = bench.cycle();
+    summary = bench.summary();
   } catch (const std::exception& error) {
     std::printf("FAIL %s: %s\n", test.c_str(), error.what());
     return 1;
   }
-  std::printf("PASS %s (%llu cycles)\n", test.c_str(), (unsigned long long)cycles);
+  std::printf("PASS %s (%llu cycles)%s%s\n", test.c_str(), (unsigned long long)cycles, summary.empty() ? "" : ": ",
+              summary.c_str());
   return 0;
 }

@@ -4,6 +4,7 @@
 #include "scoreboard.h"
 
 #include "bench.h"
+#include "h_check.h"
 
 namespace tb {
 
@@ -27,6 +28,7 @@ Expected& Scoreboard::accept(const spb::Job& job, const spb::CopyView& copy, int
     e.harq_image.assign(proc->llr.begin(), proc->llr.end());
     e.harq_image = spb::pad_to_beats(e.harq_image);
   }
+  h_check_prepare(e, copy, proc);
   ++accepted_;
   queue_[queue].push_back(e);
   return queue_[queue].back();
@@ -94,6 +96,7 @@ const Expected& Scoreboard::check_packet(const std::vector<uint64_t>& packet, ui
   ++completed_;
   ++by_status[done_.cpl.status & 3];
   harq_erased += done_.cpl.harq_erased;
+  h_check_record(done_);
   if (on_complete) on_complete(done_);
   return done_;
 }
@@ -118,6 +121,7 @@ const Expected& Scoreboard::check_record(int ring, const std::array<uint32_t, 4>
   ++completed_;
   ++by_status[done_.cpl.status & 3];
   harq_erased += done_.cpl.harq_erased;
+  h_check_record(done_);
   if (on_complete) on_complete(done_);
   return done_;
 }

@@ -30,6 +30,10 @@ struct Expected {
   uint64_t harq_addr = 0;
   std::vector<uint8_t> harq_image;   // combined LLRs, whole beats, when written
   std::vector<uint8_t> out_before;   // output buffer before the job
+
+  // Model codeword (N symbols) of a converged decode or an encode, for the H check
+  std::vector<uint8_t> codeword;
+  int h_profile = -1;
 };
 
 class Scoreboard {

@@ -1,0 +1,48 @@
+// =============================================================================
+// cn_array_probe.h : check node array activity from its bound monitor
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace tb {
+
+// Jobs in the order their first layer reaches the array. Times count the
+// cycles sampled out of reset.
+struct CnArrayJob {
+  uint64_t first_edge = 0;
+  uint64_t last_edge = 0;
+  bool gf256 = false;
+  int nm = 0;
+};
+
+class CnArrayProbe {
+ public:
+  CnArrayProbe();
+  ~CnArrayProbe();
+
+  void sample(int valid, int fire, int frames, int first, uint64_t cfg);
+
+  // Cycles strictly between from and to with no input valid on any lane
+  uint64_t idle_between(uint64_t from, uint64_t to) const;
+
+  const std::vector<CnArrayJob>& jobs() const { return jobs_; }
+  uint64_t cycles() const { return busy_.size(); }
+
+  static CnArrayProbe* active;
+
+ private:
+  // A frame identifier is reused only after staging a new job, far more
+  // than this many cycles after its previous job's last edge. Within a job,
+  // a late first-layer edge on one lane may follow the next layer on another.
+  static constexpr uint64_t kReuseGap = 64;
+
+  std::vector<uint8_t> busy_;
+  std::vector<CnArrayJob> jobs_;
+  int job_of_frame_[4] = {-1, -1, -1, -1};
+  bool later_layer_[4] = {};
+  uint64_t last_[4] = {};
+};
+
+}  // namespace tb

@@ -1,0 +1,345 @@
+// =============================================================================
+// test_perf.cpp : throughput and code changes at the top level
+// =============================================================================
+#include <algorithm>
+#include <cstdio>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "apb_driver.h"
+#include "cn_array_probe.h"
+#include "env.h"
+#include "tests.h"
+#if defined(SPB_BUILD_OFFLOAD)
+#include "axi_mem.h"
+#else
+#include "axis_sink.h"
+#include "axis_source.h"
+#endif
+
+using namespace tb;
+
+namespace {
+
+constexpr double kCyclesPerCodeword = 3600.0;
+constexpr uint64_t kSwitchIdleLimit = 64;
+constexpr int kMessagePages = 32;
+constexpr int kPageWords = 256;
+constexpr int kMemoryLatency = 200;
+
+// -----------------------------------------------------------------------------
+// Stimulus
+// -----------------------------------------------------------------------------
+// Offload: fixed memory latency, no gaps or stalls. Inline: bursts at one beat
+// per cycle and no output backpressure.
+void full_rate_traffic(Bench& bench) {
+  bench.apb().set_max_gap(0);
+#if defined(SPB_BUILD_OFFLOAD)
+  AxiMem& mem = bench.mem();
+  mem.traffic.valid_gap = 0;
+  mem.traffic.ready_stall = 0;
+  mem.min_latency = kMemoryLatency;
+  mem.max_latency = 0;
+#else
+  bench.source().traffic.valid_gap = 0;
+  bench.sink().traffic.ready_stall = 0;
+#endif
+}
+
+// Test code parameters (GF(64), N 256, rate 1/2, column weight 2, row weight
+// 4, n_m 16) on a random structure. Column c sits in layer c mod 16 and in
+// the next or the one after, so neighbouring layers share columns and the
+// hazard rules stall issue.
+spb::Profile random_structure_code(uint64_t seed) {
+  spb::Profile prof;
+  prof.name = "random_n256";
+  prof.m = 6;
+  prof.poly = 0x43;
+  prof.n = 256;
+  prof.mrows = 128;
+  prof.nm = 16;
+  prof.budget = 32;
+  prof.offset = 6;
+  prof.iter_limit = 10;
+  prof.encodable = false;
+
+  const int layers = 16;
+  const int rows = 8;
+  const int weight = 4;
+  std::mt19937_64 rng(seed);
+  std::vector<std::vector<int>> columns(layers);
+  for (int col = 0; col < prof.n; ++col) {
+    const int first = col % layers;
+    const int second = (first + 1 + (col / layers) % 2) % layers;
+    columns[size_t(first)].push_back(col);
+    columns[size_t(second)].push_back(col);
+  }
+  std::uniform_int_distribution<int> coef(1, 63);
+  for (int layer = 0; layer < layers; ++layer) {
+    std::shuffle(columns[size_t(layer)].begin(), columns[size_t(layer)].end(), rng);
+    for (int row = 0; row < rows; ++row)
+      for (int e = 0; e < weight; ++e) {
+        const bool row_last = e == weight - 1;
+        prof.entry.push_back(spb::make_edge(columns[size_t(layer)][size_t(row * weight + e)], coef(rng), row_last,
+                                            row_last && row == rows - 1));
+      }
+  }
+  prof.edges = int(prof.entry.size());
+  return prof;
+}
+
+spb::Profile variant(const spb::Profile& base, int nm, int poly, int iters) {
+  spb::Profile prof = base;
+  prof.nm = nm;
+  prof.budget = 2 * nm;
+  if (poly) prof.poly = poly;
+  prof.iter_limit = iters;
+  prof.name = base.name + "_nm" + std::to_string(nm) + (poly ? strf("_poly%x", poly) : "") + "_it" +
+              std::to_string(iters);
+  return prof;
+}
+
+// Message pages of a frame (Microarchitecture, Section 2.1)
+int pages(const spb::Profile& prof) {
+  const int words = (prof.n + prof.edges) * (prof.nm > 16 ? 2 : 1);
+  return (words + kPageWords - 1) / kPageWords;
+}
+
+std::vector<int8_t> random_llr(int count, std::mt19937_64& rng) {
+  std::uniform_int_distribution<int> value(-60, 60);
+  std::vector<int8_t> llr(static_cast<size_t>(count));
+  for (auto& x : llr) x = int8_t(value(rng));
+  return llr;
+}
+
+// LLRs the model decodes through the whole iteration limit without converging
+std::vector<int8_t> full_run_llr(const spb::Profile& prof, const spb::Derived& der, int rv, std::mt19937_64& rng) {
+  for (int attempt = 0; attempt < 20; ++attempt) {
+    std::vector<int8_t> llr = random_llr(spb::tx_bit_count(prof, rv), rng);
+    const spb::DecodeResult r = spb::decode(prof, der, spb::depuncture(prof, rv, llr));
+    if (r.status == spb::ST_FAILED && r.iters == prof.iter_limit) return llr;
+  }
+  fail("%s: no random frame within 20 draws runs all %d iterations in the model", prof.name.c_str(), prof.iter_limit);
+}
+
+void load_slot(Env& env, int slot, const spb::Profile& prof) {
+  const spb::Derived der = spb::validate(prof);
+  if (der.cause != spb::PROF_OK)
+    fail("harness: %s fails validation with cause %s", prof.name.c_str(), spb::prof_cause_name(der.cause));
+  env.load(slot, prof);
+}
+
+void start(Env& env) {
+  env.bench.reset(4);
+  full_rate_traffic(env.bench);
+}
+
+void open_traffic(Env& env) {
+  env.clear_w1c();
+  env.enable();
+  if (kOffload) env.setup_ring(0, 5, 5, 0);
+}
+
+// -----------------------------------------------------------------------------
+// Back-to-back run
+// -----------------------------------------------------------------------------
+struct Done {
+  uint64_t accepted = 0;
+  uint64_t cycle = 0;
+  int status = 0;
+  int iters = 0;
+};
+
+std::vector<Done> run_jobs(Env& env, const std::vector<spb::Job>& jobs) {
+  std::vector<Done> done;
+  auto previous = env.sb.on_complete;
+  env.sb.on_complete = [&env, &done, previous](const Expected& e) {
+    if (previous) previous(e);
+    done.push_back({e.accept_cycle, env.bench.cycle(), e.cpl.status, e.cpl.iters});
+  };
+  for (const spb::Job& job : jobs) env.send(job, 0);
+  env.drain(env.job_limit, "");
+  env.sb.on_complete = previous;
+  env.check_counters();
+  if (done.size() != jobs.size()) fail("%zu of %zu jobs completed", done.size(), jobs.size());
+  return done;
+}
+
+// Cycles per codeword, every frame running all its iterations. The first two
+// completions fill the pipeline and are left out.
+void throughput(Bench& bench, const spb::Profile& prof, bool bounded) {
+  Env env(bench);
+  start(env);
+  load_slot(env, 0, prof);
+  open_traffic(env);
+
+  const int frames = std::stoi(bench.option("frames", "22"));
+  const int rv = 0;
+  if (frames < 4) fail("harness: --frames %d, at least 4 needed", frames);
+  const spb::Derived der = spb::validate(prof);
+  std::vector<spb::Job> jobs;
+  for (int i = 0; i < frames; ++i)
+    jobs.push_back(decode_job(prof, 0, rv, i % 16, true, 0x200 + i, full_run_llr(prof, der, rv, bench.rng())));
+
+  const std::vector<Done> done = run_jobs(env, jobs);
+  for (size_t i = 0; i < done.size(); ++i)
+    if (done[i].status != spb::ST_FAILED || done[i].iters != prof.iter_limit)
+      fail("frame %zu: the model gives %s after %d iterations, a full run of %d expected", i,
+           spb::status_name(done[i].status), done[i].iters, prof.iter_limit);
+
+  const double average = double(done.back().cycle - done[1].cycle) / double(frames - 2);
+  const std::string figure =
+      strf("%s: %.1f cycles per codeword over %d frames back to back, %d iterations each (%s)", prof.name.c_str(),
+           average, frames - 2, prof.iter_limit, bounded ? "target 3600" : "no bound");
+  std::printf("%s\n", figure.c_str());
+  if (bounded && average > kCyclesPerCodeword) fail("%s exceeds the target", figure.c_str());
+  bench.set_summary(figure);
+}
+
+// -----------------------------------------------------------------------------
+// Code changes
+// -----------------------------------------------------------------------------
+// Idle cycles at the check node array input at each change between
+// consecutive jobs: from the previous job's last edge, and from the end of
+// the last frame that ended before the new job's first edge. Pairs of frames
+// that need more than the message memory together are reported only.
+struct SwitchFigures {
+  uint64_t worst_fit = 0;
+  uint64_t worst_over = 0;
+  int changes = 0;
+  int over = 0;
+};
+
+SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Profile>& job_prof,
+                           const std::vector<Done>& done, uint64_t offset) {
+  const std::vector<CnArrayJob>& seen = probe.jobs();
+  if (seen.size() != job_prof.size())
+    fail("the check node array monitor saw %zu jobs start, %zu were sent", seen.size(), job_prof.size());
+  for (size_t i = 0; i < seen.size(); ++i) {
+    if (seen[i].gf256 != (job_prof[i].m == 8) || seen[i].nm != job_prof[i].nm)
+      fail("job %zu reached the check node array as GF(%d) n_m %d, %s expected", i, seen[i].gf256 ? 256 : 64,
+           seen[i].nm, job_prof[i].name.c_str());
+    std::printf("job %zu (%s): accepted at cycle %llu, edges at the array from %llu to %llu, completed at %llu\n", i,
+                job_prof[i].name.c_str(), (unsigned long long)done[i].accepted,
+                (unsigned long long)(seen[i].first_edge + offset), (unsigned long long)(seen[i].last_edge + offset),
+                (unsigned long long)done[i].cycle);
+  }
+
+  SwitchFigures figures;
+  for (size_t i = 1; i < seen.size(); ++i) {
+    const uint64_t first = seen[i].first_edge;
+    const uint64_t last = seen[i - 1].last_edge;
+    const uint64_t gap = first > last ? probe.idle_between(last, first) : 0;
+    uint64_t freed = 0;
+    bool any = false;
+    for (size_t j = 0; j < i; ++j)
+      if (seen[j].last_edge < first && (!any || seen[j].last_edge > freed)) {
+        freed = seen[j].last_edge;
+        any = true;
+      }
+    const uint64_t slot_gap = any ? probe.idle_between(freed, first) : 0;
+    const uint64_t idle = std::max(gap, slot_gap);
+    const int together = pages(job_prof[i - 1]) + pages(job_prof[i]);
+    const bool change = job_prof[i].name != job_prof[i - 1].name;
+    const bool fits = together <= kMessagePages;
+    std::printf("job %zu: %s -> %s (%d + %d pages): first edge %llu, previous job's last edge %llu, idle %llu cycles "
+                "from it and %llu from the last frame's end%s\n",
+                i, job_prof[i - 1].name.c_str(), job_prof[i].name.c_str(), pages(job_prof[i - 1]),
+                pages(job_prof[i]), (unsigned long long)(first + offset), (unsigned long long)(last + offset),
+                (unsigned long long)gap,
+                (unsigned long long)slot_gap, fits ? "" : ", more than the message memory together");
+    if (!change) continue;
+    figures.changes++;
+    if (fits) {
+      figures.worst_fit = std::max(figures.worst_fit, idle);
+    } else {
+      figures.over++;
+      figures.worst_over = std::max(figures.worst_over, idle);
+    }
+  }
+  return figures;
+}
+
+void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const std::vector<int>& order) {
+  CnArrayProbe probe;
+  Env env(bench);
+  start(env);
+  for (size_t s = 0; s < slots.size(); ++s) load_slot(env, int(s), slots[s]);
+  open_traffic(env);
+
+  const int rv = 0;
+  std::vector<spb::Job> jobs;
+  std::vector<spb::Profile> job_prof;
+  for (size_t i = 0; i < order.size(); ++i) {
+    const spb::Profile& prof = slots[size_t(order[i])];
+    jobs.push_back(decode_job(prof, order[i], rv, int(i % 16), true, 0x300 + int(i),
+                              random_llr(spb::tx_bit_count(prof, rv), bench.rng())));
+    job_prof.push_back(prof);
+  }
+  const std::vector<Done> done = run_jobs(env, jobs);
+
+  // Both the bench and the monitor count every cycle out of reset
+  const uint64_t offset = bench.cycle() - probe.cycles();
+  const SwitchFigures f = code_changes(probe, job_prof, done, offset);
+  const std::string figure =
+      strf("at most %llu idle cycles at the check node array at %d code changes of frames that fit together (limit "
+           "%llu); at most %llu at %d changes past the message memory",
+           (unsigned long long)f.worst_fit, f.changes - f.over, (unsigned long long)kSwitchIdleLimit,
+           (unsigned long long)f.worst_over, f.over);
+  std::printf("%s\n", figure.c_str());
+  if (f.changes - f.over == 0) fail("no code change between frames that fit together");
+  if (f.worst_fit > kSwitchIdleLimit) fail("%s", figure.c_str());
+  bench.set_summary(figure);
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// Tests
+// -----------------------------------------------------------------------------
+// Test code, back to back, every frame to the iteration limit
+SPB_TEST(throughput_testcode, 3000000) { throughput(bench, case_profile("testcode"), true); }
+
+// Random structure with the test code's parameters, figure only
+SPB_TEST(throughput_random, 3000000) { throughput(bench, random_structure_code(2601), false); }
+
+// Random changes of field, size and n_m between consecutive jobs
+SPB_TEST(code_switch_random, 4000000) {
+  const int iters = std::stoi(bench.option("iters", "6"));
+  const int jobs = std::stoi(bench.option("jobs", "14"));
+  const spb::Profile random_code = random_structure_code(2601);
+  const std::vector<spb::Profile> slots = {
+      variant(case_profile("testcode"), 16, 0, iters),
+      variant(case_profile("gf256_n512"), 8, 0, iters),
+      variant(case_profile("gf256_n512"), 32, 0, iters),
+      variant(case_profile("testcode"), 32, 0, iters),
+      variant(case_profile("gf64_n682_nm32"), 24, 0, iters),
+      variant(case_profile("gf256_n512"), 16, 0x12B, iters),
+      variant(random_code, 20, 0, iters),
+      variant(case_profile("gf64_n682_nm32"), 12, 0, iters),
+  };
+  std::vector<int> order;
+  int previous = -1;
+  for (int i = 0; i < jobs; ++i) {
+    int slot;
+    do {
+      slot = bench.range(0, int(slots.size()) - 1);
+    } while (slot == previous);
+    order.push_back(slot);
+    previous = slot;
+  }
+  run_switches(bench, slots, order);
+}
+
+// Frames of two GF(64) codes in turn behind a long GF(256) frame. The core
+// holds four frames and a finished frame keeps its place until its output
+// leaves, so the jobs behind the GF(256) frame wait for it.
+SPB_TEST(code_switch_behind_gf256, 4000000) {
+  const std::vector<spb::Profile> slots = {
+      variant(case_profile("gf256_n512"), 16, 0, 10),
+      variant(case_profile("testcode"), 16, 0, 10),
+      variant(random_structure_code(2601), 16, 0, 10),
+  };
+  run_switches(bench, slots, {0, 1, 2, 1, 2, 1, 2, 1});
+}
