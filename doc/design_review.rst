@@ -112,6 +112,8 @@ read. Staging the next frame's channel messages separately from its C2V area wou
 this, and is not designed yet.
 
 The core holds four frames, and a finished frame keeps its frame until its result
-leaves in job order. Behind a long GF(256) frame, a later job can therefore wait for
-acceptance, and the check node array then idles for about 700 cycles at that code change
-even though the code-change test stays within 64 cycles.
+leaves in job order. Behind a long GF(256) frame, a later job can therefore wait to
+stage until that frame's output has left, and the check node array then idles at that
+code change. code_switch_behind_gf256_offload measures 787 idle cycles and
+code_switch_behind_gf256_inline 541 against the limit of 64, so both are listed as known
+failures.

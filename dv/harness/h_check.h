@@ -10,7 +10,10 @@
 
 namespace tb {
 
-// Model codeword of a job expected to converge or encode, kept in the entry
+// Model codeword of a job expected to converge or encode, kept in the entry.
+// A decode outputs only its information bits, so the whole codeword comes from
+// the model and is checked only once the design's output equals the model's
+// bit for bit; the script also checks that the output is part of it.
 void h_check_prepare(Expected& e, const spb::CopyView& copy, const spb::HarqProc* harq);
 
 // Completion that equals the model bit for bit
