@@ -90,7 +90,7 @@ The findings and their status are listed below.
      - Two frames that each need two of three regions cannot overlap, so staging the second idles the array for over 2,000 cycles at a code change.
      - high
      - 32 pages of 256 words allocated in job order, so the stated pair (16 and 12 pages) stages during the first frame.
-     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,310 cycles to stage. dec_core_code_switch measures at most 24 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish.
+     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,310 cycles to stage. dec_core_code_switch measures at most 24 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random and idle 265 and 16,750 cycles at a change between frames that fit together, for the reason given in Section 2.
    * - R15
      - Full-length GF(64) codes of column weight 4 need 2,728 edges, 341 table words and 6,820 message words.
      - high
