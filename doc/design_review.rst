@@ -24,8 +24,8 @@ The findings and their status are listed below.
    * - R1
      - The test code at 10 iterations with B = 2.n_m costs 160 layers of 32 cycles, 5,120 cycles per codeword against 3,600, and the VN step ranks 2.n_m candidates at one per cycle.
      - high
-     - Two sorter contexts per check engine on alternate steps, VN engines take two candidates per cycle, B at most 2.n_m, layer pipeline under 128 cycles.
-     - ecn_interval and fb_unit_interval measure the step and row interval at B = n_m and 2.n_m; dec_core_throughput and dec_core_layer_latency measure cycles per codeword and layer latency.
+     - Two sorter contexts per check engine on alternate steps, VN engines take two candidates per cycle, B at most 2.n_m. A layer latency of 128 cycles was the planning budget toward the throughput target and is not a requirement, so the latency is reported without a bound.
+     - ecn_interval and fb_unit_interval measure the step and row interval at B = n_m and 2.n_m; dec_core_throughput measures cycles per codeword in the core, throughput_testcode_offload and throughput_testcode_inline at the tops (target 3,600); dec_core_layer_latency reports the layer latency.
    * - R2
      - A second COMMIT with no new load rewrites the derived fields of a copy that jobs still read.
      - high
@@ -90,7 +90,7 @@ The findings and their status are listed below.
      - Two frames that each need two of three regions cannot overlap, so staging the second idles the array for over 2,000 cycles at a code change.
      - high
      - 32 pages of 256 words allocated in job order, so the stated pair (16 and 12 pages) stages during the first frame.
-     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,310 cycles to stage. dec_core_code_switch measures at most 24 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish.
+     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,310 cycles to stage. dec_core_code_switch measures at most 24 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random and idle 265 and 16,750 cycles at a change between frames that fit together, for the reason given in Section 2.
    * - R15
      - Full-length GF(64) codes of column weight 4 need 2,728 edges, 341 table words and 6,820 message words.
      - high
@@ -127,12 +127,13 @@ read. Staging the next frame's channel messages separately from its C2V area wou
 this, and is not designed yet.
 
 The core holds four frames, and a finished frame keeps its frame until its result
-leaves in job order. Behind a long GF(256) frame, a later job can therefore wait for
-acceptance. In dec_core_code_switch_long (a GF(256) frame of N = 512, four test-code
-frames and a second GF(256) frame, all running ten iterations) the check node array idles
-for about 1,500 cycles at the last code change, against a limit of 64, so the test is
-listed as a known failure. Releasing a frame when its output starts does not help here,
-because the finished frames wait behind the long frame's output and the next frame's
-staging writes the same decision buffer. The fix needs more frame identifiers, which
-widens the frame field of the 64-bit edge tag, or a result store between the frame table
-and the output stage.
+leaves in job order. Behind a long GF(256) frame, a later job can therefore wait to
+stage until that frame's output has left, and the check node array then idles at that
+code change. code_switch_behind_gf256_offload measures 787 idle cycles and
+code_switch_behind_gf256_inline 541 against the limit of 64, and dec_core_code_switch_long
+(a GF(256) frame of N = 512, four test-code frames and a second GF(256) frame) about
+1,500, so all three are listed as known failures. Releasing a frame when its output
+starts does not help, because the finished frames wait behind the long frame's output
+and the next frame's staging writes the same decision buffer. The fix needs more frame
+identifiers, which widens the frame field of the 64-bit edge tag, or a result store
+between the frame table and the output stage.

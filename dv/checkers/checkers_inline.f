@@ -27,3 +27,4 @@ dv/checkers/spb_syndrome_checker.sv
 dv/checkers/spb_syndrome_bind.sv
 dv/checkers/spb_core_ram_fifo_checker.sv
 dv/checkers/spb_core_ram_fifo_bind.sv
+dv/checkers/spb_cn_array_monitor.sv

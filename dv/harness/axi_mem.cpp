@@ -106,7 +106,7 @@ bool AxiMem::idle() const {
 }
 
 int AxiMem::latency() {
-  if (bench_.chance(50)) return min_latency + bench_.range(0, 2);
+  if (bench_.chance(50)) return min_latency + bench_.range(0, std::min(2, max_latency));
   return min_latency + bench_.range(0, max_latency);
 }
 
