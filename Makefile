@@ -45,6 +45,59 @@ elab:
 test:
 	cd $(ROOT) && $(PYTHON) dv/scripts/run_tests.py $(ARGS)
 
+# Simulation models, one per testbench and one per build. Every model carries
+# line, branch and cover-point coverage, and every test run leaves its data
+# in the build folder's coverage folder for make coverage. COVERAGE=0 builds
+# without it. Verilator skips a model whose sources are unchanged.
+BUILD_DIR ?= $(or $(SPB_BUILD_DIR),build)
+COVERAGE  ?= 1
+TOP_JOBS  ?= $(or $(SPB_TOP_JOBS),4)
+TB_JOBS   ?= 2
+
+SIM_FLAGS := -Wno-fatal --assert --x-initial unique --x-assign unique -O2 \
+             --output-groups 0 -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb/common
+COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt \
+             dv/coverage/spb_cov_dump.sv dv/coverage/spb_cov_dump.cpp
+TB_OPT    := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+# The tops compile at -O1 and their one-time construction code without
+# optimization, because gcc takes many times longer at -O2 on the large models.
+TOP_OPT   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+cov_flags = $(if $(filter 1,$(COVERAGE)),$(COV_FLAGS) +define+SPB_COV_TOP=$(1))
+file_flags = $(shell sed 's/\#.*//' $(1) 2>/dev/null)
+
+# Units listed in a hier.vlt are verilated on their own and shared by their
+# instances. Verilator's own make rules regenerate a unit twice at once under
+# -j, so the verilation runs serially and only the C++ compile in parallel.
+define hier_build
+verilator --cc --exe --hierarchical $(1) && \
+$(MAKE) -C $(2) -f V$(3)_hier.mk -j 1 hier_verilation && \
+$(MAKE) -C $(2) -f V$(3)_hier.mk -j $(4) hier_build $(5)
+endef
+
+.PHONY: FORCE
+FORCE:
+
+$(BUILD_DIR)/tb/%/model: FORCE
+	@mkdir -p $(@D)
+	cd $(ROOT) && $(if $(wildcard dv/tb/$*/hier.vlt),$(call hier_build,\
+	  $(SIM_FLAGS) --top-module tb_$* -Mdir $(@D) $(call file_flags,dv/tb/$*/flags) \
+	  $(call cov_flags,tb_$*) -f dv/tb/$*/files.f $(wildcard dv/tb/$*/*.cpp) dv/tb/$*/hier.vlt,\
+	  $(@D),tb_$*,$(TB_JOBS),$(TB_OPT) $(filter OPT_%,$(call file_flags,dv/tb/$*/flags))),\
+	verilator $(if $(wildcard dv/tb/$*/*.cpp),--cc --exe --build,--binary --no-timing) -j $(TB_JOBS) \
+	  $(SIM_FLAGS) $(addprefix -MAKEFLAGS ,$(TB_OPT)) --top-module tb_$* -Mdir $(@D) \
+	  $(call file_flags,dv/tb/$*/flags) $(call cov_flags,tb_$*) -f dv/tb/$*/files.f $(wildcard dv/tb/$*/*.cpp))
+
+# Binds to a module absent from a build do not elaborate, so each build has
+# its own checker list.
+$(BUILD_DIR)/top/%/model: FORCE
+	@mkdir -p $(@D)
+	cd $(ROOT) && $(call hier_build,\
+	  $(SIM_FLAGS) --top-module spb_$* -Mdir $(@D) -CFLAGS -I$(ROOT)/dv/harness -CFLAGS -I$(ROOT)/sw \
+	  -CFLAGS -DSPB_BUILD_$(shell echo $* | tr a-z A-Z) $(call cov_flags,spb_$*) dv/harness/hier.vlt \
+	  -f rtl/spb_$*.f -f dv/checkers/checkers_$*.f $(wildcard dv/harness/*.cpp dv/model/*.cpp),\
+	  $(@D),spb_$*,$(TOP_JOBS),$(TOP_OPT))
+
 mutants:
 	cd $(ROOT) && $(PYTHON) dv/scripts/mutants.py run $(ARGS)
 

@@ -20,10 +20,13 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path("dv/mutants/mutants.tsv")
 OPERATORS = Path("dv/mutants/operators.txt")
 WORK = Path("build/mutants")
+BASELINE = Path("build/logs/results.json")
 COPIED = ("rtl", "dv", "sw", "Makefile")
 COLUMNS = ("id", "file", "line", "class", "old", "new", "test", "status", "ci", "note")
-MUTANT_TIMEOUT = 3600.0
 MAX_WAIVED = 2
+
+# FAIL lines of a testbench's cycle watchdog
+WATCHDOG = re.compile(r"watchdog|cycle (limit|budget)|no [\w ]+ for \d+ cycles")
 
 TABLE_HEADER = """\
 # =============================================================================
@@ -35,7 +38,10 @@ TABLE_HEADER = """\
 # build/mutants/<id>/ and runs the row's test on that copy. The RTL in the
 # repository is never changed. Rows are drawn by mutants.py draw and only ever
 # appended. A row leaves the table only if it does not build or its line is
-# gone.
+# gone, and until then the run fails. A row whose line has moved fails
+# mutants.py check until its line number is updated. A row is caught when its
+# test fails, the cycle watchdog included, and never by a wall-clock time-out.
+# Equivalent rows are not simulated, because their miter proofs run instead.
 #
 # Columns, separated by tabs: id, file, line, class (control or datapath),
 # old line, new line, test, status, ci (yes when CI runs the row) and note.
@@ -301,148 +307,123 @@ def draw(options):
 # -----------------------------------------------------------------------------
 # Run
 # -----------------------------------------------------------------------------
-def make_copy(destination):
-    if destination.exists():
-        shutil.rmtree(destination)
-    destination.mkdir(parents=True)
-    ignore = shutil.ignore_patterns("__pycache__", "obj_dir", "*.vcd", "*.fst")
-    for name in COPIED:
-        source = Path(name)
-        if source.is_dir():
-            shutil.copytree(source, destination / name, ignore=ignore, symlinks=True)
-        elif source.is_file():
-            shutil.copy2(source, destination / name)
-
-
-def apply(row, copy):
-    """Change the row's line in the copy, or say why it is stale."""
-    target = copy / row.file
+def where_now(row):
+    """Empty when the row's line still reads its old text, otherwise what
+    became of it."""
+    target = Path(row.file)
     if not target.is_file():
         return f"{row.file} is gone"
+    lines = [line.strip() for line in target.read_text().splitlines()]
+    if row.line <= len(lines) and lines[row.line - 1] == row.old:
+        return ""
+    found = [number for number, line in enumerate(lines, start=1) if line == row.old]
+    if found:
+        return f"moved to line {', '.join(map(str, found))}, update the row"
+    return f"line gone, the row leaves the table"
+
+
+def make_copy(row):
+    copy = WORK / row.id
+    shutil.rmtree(copy, ignore_errors=True)
+    for name in COPIED:
+        if Path(name).is_dir():
+            shutil.copytree(name, copy / name, ignore=shutil.ignore_patterns("__pycache__"), symlinks=True)
+        else:
+            copy.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(name, copy / name)
+    target = copy / row.file
     lines = target.read_text().splitlines(keepends=True)
-    if row.line > len(lines):
-        return f"{row.file} has no line {row.line}"
-    line = lines[row.line - 1]
-    body = line.rstrip("\r\n")
-    if body.strip() != row.old:
-        return f"line {row.line} now reads {body.strip()!r}"
+    body = lines[row.line - 1].rstrip("\r\n")
     indent = body[:len(body) - len(body.lstrip())]
-    lines[row.line - 1] = indent + row.new + line[len(body):]
+    lines[row.line - 1] = indent + row.new + lines[row.line - 1][len(body):]
     target.write_text("".join(lines))
-    return ""
-
-
-def run_tests(copy, names, jobs):
-    pattern = "^(" + "|".join(re.escape(name) for name in names) + ")$"
-    environment = dict(os.environ, SPB_JOBS=str(jobs))
-    command = [sys.executable, "dv/scripts/run_tests.py", "--filter", pattern, "--jobs", str(jobs)]
-    log = copy / "run_tests.log"
-    try:
-        with open(log, "w") as output:
-            subprocess.run(command, cwd=copy, env=environment, stdout=output, stderr=subprocess.STDOUT,
-                           timeout=MUTANT_TIMEOUT, check=False, start_new_session=True)
-    except subprocess.TimeoutExpired:
-        return None
-    summary = copy / "build/logs/results.json"
-    if not summary.is_file():
-        return {}
-    return {test["name"]: test for test in json.loads(summary.read_text())["tests"]}
+    return copy
 
 
 def run_mutant(row):
+    """Outcome (killed, survived, build, timeout or no-test) and reason."""
     start = time.monotonic()
-    copy = WORK / row.id
-    make_copy(copy)
-    problem = apply(row, copy)
-    if problem:
-        return row, "stale", problem, time.monotonic() - start
-    results = run_tests(copy, [row.test], 1)
+    copy = make_copy(row)
+    environment = dict(os.environ, SPB_JOBS="1", COVERAGE="0", SPB_BUILD_DIR="build")
+    command = [sys.executable, "dv/scripts/run_tests.py", "--filter", f"^{re.escape(row.test)}$", "--jobs", "1"]
+    with open(copy / "run_tests.log", "w") as output:
+        subprocess.run(command, cwd=copy, env=environment, stdout=output, stderr=subprocess.STDOUT, check=False)
+    summary = copy / "build/logs/results.json"
+    results = json.loads(summary.read_text())["tests"] if summary.is_file() else []
     seconds = time.monotonic() - start
-    if results is None:
-        return row, "timeout", f"no result in {MUTANT_TIMEOUT:g} s", seconds
-    result = results.get(row.test)
-    if result is None:
-        return row, "no-test", f"test '{row.test}' did not run (see {copy}/run_tests.log)", seconds
-    category = result["category"]
+    if not results:
+        return "no-test", f"{row.test} did not run (see {copy}/run_tests.log)", seconds
+    category, reason = results[0]["category"], results[0]["reason"]
+    if category in ("fail", "crash"):
+        if WATCHDOG.search(reason):
+            reason = "cycle watchdog: " + reason
+        return "killed", reason, seconds
     if category == "pass":
-        return row, "survived", "test passed", seconds
-    if category == "build":
-        return row, "build-error", result["reason"], seconds
-    if category == "timeout":
-        return row, "timeout", result["reason"], seconds
-    return row, "killed", result["reason"], seconds
+        return "survived", "test passed", seconds
+    return category, reason, seconds
 
 
 def run(options):
     rows = read_table(TABLE)
     if options.ids:
-        wanted = set(options.ids)
-        unknown = wanted - {row.id for row in rows}
-        if unknown:
-            raise SystemExit(f"unknown ids: {' '.join(sorted(unknown))}")
-        rows = [row for row in rows if row.id in wanted]
+        rows = [row for row in rows if row.id in options.ids]
     if options.only_enabled:
         rows = [row for row in rows if row.ci == "yes"]
-    if not rows:
-        print("no mutants")
-        print("0 passed, 1 failed")
-        return 1
-
     failed = 0
+    if not rows:
+        print("FAIL no mutants selected")
+        failed += 1
+
     waived = [row for row in read_table(TABLE) if row.status == "waived"]
     for row in waived:
         if not row.note.strip():
-            print(f"FAIL {row.id}: waived without a reason in the note column")
+            print(f"FAIL {row.id}: waived without a reason")
             failed += 1
     if len(waived) > MAX_WAIVED:
         print(f"FAIL {len(waived)} rows waived, at most {MAX_WAIVED} allowed")
         failed += 1
 
-    # Baseline on an unchanged copy
-    tests = sorted({row.test for row in rows})
-    baseline_copy = WORK / "baseline"
-    print(f"baseline: {len(tests)} test(s) on an unchanged copy", flush=True)
-    make_copy(baseline_copy)
-    baseline = run_tests(baseline_copy, tests, options.jobs) or {}
-    good = set()
-    for test in tests:
-        result = baseline.get(test)
-        if result and result["category"] == "pass":
-            good.add(test)
-        else:
-            reason = result["reason"] if result else f"did not run (see {baseline_copy}/run_tests.log)"
-            print(f"FAIL baseline {test}: {reason}")
-
-    runnable = [row for row in rows if row.test in good]
+    # The test step's results stand for the unchanged design
+    baseline = {}
+    if BASELINE.is_file():
+        baseline = {test["name"]: test for test in json.loads(BASELINE.read_text())["tests"]}
+    runnable = []
     for row in rows:
-        if row.test not in good:
-            print(f"FAIL {row.id}: its test {row.test} fails without the mutant")
+        where = f"{row.id} {row.file}:{row.line}"
+        stale = where_now(row)
+        if stale:
+            print(f"FAIL {where}: {stale}")
             failed += 1
+        elif row.status == "equivalent":
+            print(f"EQUIVALENT {where}: not simulated, proved by its miter")
+        elif baseline.get(row.test, {}).get("category") != "pass":
+            print(f"FAIL {where}: its test {row.test} did not pass in the test step ({BASELINE})")
+            failed += 1
+        else:
+            runnable.append(row)
 
-    outcomes = []
+    killed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        for row, outcome, reason, seconds in pool.map(run_mutant, runnable):
-            outcomes.append(outcome)
-            where = f"{row.id} {row.file}:{row.line} [{row.klass}]"
+        for row, (outcome, reason, seconds) in zip(runnable, pool.map(run_mutant, runnable)):
+            where = f"{row.id} {row.file}:{row.line} [{row.klass}] {row.test} ({seconds:.0f} s)"
             if outcome == "killed":
-                print(f"PASS {where} killed by {row.test} ({seconds:.0f} s): {reason}", flush=True)
-            elif outcome == "survived" and row.status in ("equivalent", "waived"):
-                outcomes[-1] = row.status
-                print(f"NOTE {where} survived {row.test}, {row.status}: {row.note}", flush=True)
+                print(f"PASS {where} killed: {reason}", flush=True)
+                killed += 1
+            elif outcome == "survived" and row.status == "waived":
+                print(f"WAIVED {where} survived: {row.note}", flush=True)
             elif outcome == "survived":
-                print(f"FAIL {where} survived {row.test}: {row.old!r} -> {row.new!r}", flush=True)
+                print(f"FAIL {where} survived: {row.old!r} -> {row.new!r}", flush=True)
                 failed += 1
-            elif outcome == "no-test":
-                print(f"FAIL {where}: {reason}", flush=True)
+            elif outcome == "build":
+                print(f"FAIL {where} does not build, the row leaves the table: {reason}", flush=True)
+                failed += 1
+            elif outcome == "timeout":
+                print(f"FAIL {where} wall-clock time-out, not a kill: {reason}", flush=True)
                 failed += 1
             else:
-                print(f"NOT COUNTED {where} {outcome}: {reason}", flush=True)
+                print(f"FAIL {where} {outcome}: {reason}", flush=True)
+                failed += 1
 
-    killed = outcomes.count("killed")
-    counts = ", ".join(f"{name} {outcomes.count(name)}"
-                       for name in ("killed", "survived", "equivalent", "waived", "build-error", "timeout",
-                                    "stale", "no-test"))
-    print(counts)
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
@@ -451,13 +432,15 @@ def check(options):
     rows = read_table(TABLE)
     stale = 0
     for row in rows:
-        target = Path(row.file)
-        lines = target.read_text().splitlines() if target.is_file() else []
-        current = lines[row.line - 1].strip() if row.line <= len(lines) else None
-        if current != row.old:
-            print(f"stale {row.id} {row.file}:{row.line}: expected {row.old!r}, found {current!r}")
+        problem = where_now(row)
+        if problem:
+            print(f"FAIL {row.id} {row.file}:{row.line}: {problem}")
             stale += 1
-    print(f"{len(rows)} rows, {stale} stale")
+    ids = [row.id for row in rows]
+    for ident in sorted({ident for ident in ids if ids.count(ident) > 1}):
+        print(f"FAIL {ident} appears twice")
+        stale += 1
+    print(f"{len(rows)} rows, {stale} failed")
     return 0 if stale == 0 else 1
 
 

@@ -1,0 +1,29 @@
+// =============================================================================
+// coverage.vlt : RTL lines left out of the coverage figures
+// =============================================================================
+
+`verilator_config
+
+// Every entry is one coverage_off line with its reason on the line above and
+// the source text of the excluded line at its end. make coverage fails when
+// the line no longer holds that text, so an entry follows its line.
+
+// Default arm for an unused state encoding, which the reset state register never holds
+coverage_off -file "*rtl/spb_edge_fetch.sv" -lines 137           // default: begin
+coverage_off -file "*rtl/spb_encoder.sv" -lines 161              // default:   state_q <= ENC_IDLE;
+coverage_off -file "*rtl/spb_inline_seq.sv" -lines 259           // default: begin
+coverage_off -file "*rtl/spb_layer_sched.sv" -lines 504          // default: begin
+coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 157          // default: begin
+coverage_off -file "*rtl/spb_offload_seq.sv" -lines 348          // default: begin
+coverage_off -file "*rtl/spb_offload_seq.sv" -lines 559          // default: begin
+coverage_off -file "*rtl/spb_output.sv" -lines 185               // default: begin
+coverage_off -file "*rtl/spb_router_enc.sv" -lines 342           // default: begin
+
+// Default arm of a case over every encoding of its state, never taken
+coverage_off -file "*rtl/spb_job_router.sv" -lines 306           // default: begin
+coverage_off -file "*rtl/spb_profile_mgr.sv" -lines 216          // default:    edge_state_q <= ED_IDLE;
+coverage_off -file "*rtl/spb_ring_cq.sv" -lines 224              // default: begin
+coverage_off -file "*rtl/spb_ring_fe.sv" -lines 351              // default: begin
+
+// Default arm of a case over every encoding of the access target, never taken
+coverage_off -file "*rtl/spb_regs.sv" -lines 332                 // default: begin
