@@ -151,9 +151,10 @@ formal:
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# Builds into build/cov and fails under 90% or on a cover point not hit
+# Merges the data of the last make test, fails under 90% of the RTL's lines or
+# branches and on a cover point not hit
 coverage:
-	cd $(ROOT) && $(PYTHON) dv/scripts/run_coverage.py $(ARGS)
+	cd $(ROOT) && $(PYTHON) dv/scripts/run_coverage.py
 
 # -----------------------------------------------------------------------------
 # Housekeeping
