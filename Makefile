@@ -10,7 +10,7 @@ ARGS   ?=
 # Yosys's abc can hang on a long TMPDIR, so every yosys run uses /tmp.
 YOSYS := TMPDIR=/tmp yosys
 
-.PHONY: all lint elab test mutants clean format-check soak
+.PHONY: all lint elab test mutants clean format soak
 .PHONY: accuracy coverage formal synth pnr
 
 all: lint elab test
@@ -18,8 +18,16 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
+# Every RTL and checker file is in the layout of verible_format.flags. The
+# schedule ROM is generated, and lint compares it with its generator instead.
+FORMATTED = $(filter-out rtl/spb_fb_sched_rom.sv,$(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/rtl/*.sv $(ROOT)/dv/checkers/*.sv)))
+VERIBLE   = verible-verilog-format --flagfile=dv/scripts/verible_format.flags
+
 lint:
-	cd $(ROOT) && dv/scripts/lint.sh $(BUILDS)
+	cd $(ROOT) && FORMATTED="$(FORMATTED)" dv/scripts/lint.sh $(BUILDS)
+
+format:
+	cd $(ROOT) && $(VERIBLE) --inplace $(FORMATTED)
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -159,12 +167,5 @@ coverage:
 # -----------------------------------------------------------------------------
 # Housekeeping
 # -----------------------------------------------------------------------------
-format-check:
-	@cd $(ROOT) && status=0; \
-	for file in rtl/*.sv; do \
-	  verible-verilog-format --verify "$$file" >/dev/null 2>&1 || { echo "format-check: $$file would change"; status=1; }; \
-	done; \
-	exit $$status
-
 clean:
 	rm -rf $(ROOT)/build

@@ -48,6 +48,24 @@ elif ! awk '
   status=1
 fi
 
+# Layout
+# verible-verilog-format leaves a file it cannot parse unchanged and still
+# reports success, so every file is parsed on its own first.
+read -r -a formatted <<<"${FORMATTED:-}"
+if [[ ${#formatted[@]} -eq 0 ]]; then
+  echo "lint: no files to check the layout of (FORMATTED is empty)"
+  status=1
+fi
+for file in "${formatted[@]}"; do
+  if ! verible-verilog-syntax "$file" >/dev/null 2>&1; then
+    echo "lint: $file: Verible cannot parse it"
+    status=1
+  elif ! verible-verilog-format --flagfile=dv/scripts/verible_format.flags --verify "$file" >/dev/null 2>&1; then
+    echo "lint: $file: not in the Verible layout (make format)"
+    status=1
+  fi
+done
+
 builds=("$@")
 if [[ ${#builds[@]} -eq 0 ]]; then
   builds=(offload inline)

@@ -28,27 +28,6 @@ MAX_WAIVED = 2
 # FAIL lines of a testbench's cycle watchdog
 WATCHDOG = re.compile(r"watchdog|cycle (limit|budget)|no [\w ]+ for \d+ cycles")
 
-TABLE_HEADER = """\
-# =============================================================================
-# mutants.tsv : one-line RTL faults and the tests that catch them
-# =============================================================================
-#
-# Every row is a deliberate bug, planted to show that a test catches it.
-# mutants.py run applies each row to a copy of the repository under
-# build/mutants/<id>/ and runs the row's test on that copy. The RTL in the
-# repository is never changed. Rows are drawn by mutants.py draw and only ever
-# appended. A row leaves the table only if it does not build or its line is
-# gone, and until then the run fails. A row whose line has moved fails
-# mutants.py check until its line number is updated. A row is caught when its
-# test fails, the cycle watchdog included, and never by a wall-clock time-out.
-# Equivalent rows are not simulated, because their miter proofs run instead.
-#
-# Columns, separated by tabs: id, file, line, class (control or datapath),
-# old line, new line, test, status, ci (yes when CI runs the row) and note.
-# status is drawn, caught, equivalent (proved with eqy, mcy or a SymbiYosys miter) or waived.
-# A waived row carries its reason in note.
-"""
-
 # Control lines hold a branch or name a handshake, enable, state, count,
 # pointer or address signal. Every other line is datapath.
 CONTROL_KEYWORDS = re.compile(r"\b(if|case|casez|casex)\b")
@@ -104,33 +83,21 @@ def unescape(text):
 
 def read_table(path):
     rows = []
-    if not path.is_file():
-        return rows
-    header_seen = False
-    for number, raw in enumerate(path.read_text().splitlines(), start=1):
-        if not raw.strip() or raw.startswith("#"):
-            continue
+    lines = [(number, raw) for number, raw in enumerate(path.read_text().splitlines(), start=1)
+             if raw.strip() and not raw.startswith("#")]
+    if not lines or tuple(lines[0][1].split("\t")) != COLUMNS:
+        raise SystemExit(f"{path}: the first row must be the column header {' '.join(COLUMNS)}")
+    for number, raw in lines[1:]:
         fields = raw.split("\t")
-        if not header_seen:
-            if tuple(fields) != COLUMNS:
-                raise SystemExit(f"{path}:{number}: column header must be {' '.join(COLUMNS)}")
-            header_seen = True
-            continue
-        if len(fields) != len(COLUMNS):
-            raise SystemExit(f"{path}:{number}: expected {len(COLUMNS)} tab-separated fields, got {len(fields)}")
+        if len(fields) != len(COLUMNS) or not fields[2].isdigit():
+            raise SystemExit(f"{path}:{number}: expected {len(COLUMNS)} tab-separated fields and a line number")
         ident, file, line, klass, old, new, test, status, ci, note = fields
-        if not line.isdigit():
-            raise SystemExit(f"{path}:{number}: bad line number '{line}'")
         rows.append(Row(ident, file, int(line), klass, unescape(old), unescape(new), test, status, ci, note))
     return rows
 
 
 def append_rows(path, rows):
-    new_file = not path.is_file()
-    path.parent.mkdir(parents=True, exist_ok=True)
     with open(path, "a") as table:
-        if new_file:
-            table.write(TABLE_HEADER + "\n" + "\t".join(COLUMNS) + "\n")
         for row in rows:
             table.write("\t".join(row.fields()) + "\n")
 
