@@ -19,8 +19,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path("dv/mutants/mutants.tsv")
 OPERATORS = Path("dv/mutants/operators.txt")
-WORK = Path("build/mutants")
-BASELINE = Path("build/logs/results.json")
+BUILD_DIR = Path(os.environ.get("SPB_BUILD_DIR", "build"))
+WORK = BUILD_DIR / "mutants"
+BASELINE = BUILD_DIR / "logs/results.json"
 COPIED = ("rtl", "dv", "sw", "Makefile")
 COLUMNS = ("id", "file", "line", "class", "old", "new", "test", "status", "ci", "note")
 MAX_WAIVED = 2
