@@ -89,10 +89,7 @@ module spb_dec_core
   logic               fdone_bad_poly;
 
   // The inverse table needs no end marker, because its size follows from the field
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic               inv_last;
-`pragma diagnostic pop
 
   spb_sym_former u_former (
     .clk           (clk),
@@ -493,10 +490,7 @@ module spb_dec_core
     assign d_poly  = frame_info[d_tag.frame].cfg.poly;
 
     // The row result comes back on its own lane, so its lane field is not needed
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
     logic [2:0] row_lane;
-`pragma diagnostic pop
 
     spb_syndrome u_syndrome (
       .clk           (clk),

@@ -142,9 +142,9 @@ module spb_enc_info
 
   always_comb begin
     beat_placed = '0;
-    for (int units = 0; units <= int'(ROOM); units++) begin
-      if (fill_after == FILL_W'(unsigned'(units))) begin
-        beat_placed = HOLD_W'(info_data) << (units * UNIT_W);
+    for (int unit_count = 0; unit_count <= int'(ROOM); unit_count++) begin
+      if (fill_after == FILL_W'(unsigned'(unit_count))) begin
+        beat_placed = HOLD_W'(info_data) << (unit_count * UNIT_W);
       end
     end
   end

@@ -192,11 +192,8 @@ module spb_encoder
 
   // Answers come back in request order, and validated profiles have primitive
   // polynomials, so the echoed symbol and the primitive flag are not read.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic [SYM_W-1:0]  lookup_rsp_sym;
   logic              tables_primitive;
-`pragma diagnostic pop
   logic              tables_match;
 
   assign tables_match = tables_valid && tables_gf256 == gf256_q && built_poly_q == poly_q;

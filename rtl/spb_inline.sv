@@ -61,12 +61,9 @@ module spb_inline
   logic [4:0]                             error_info;
   // An Inline abort names no ring or tag, and the ring register bus has no
   // target in this build.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic [RING_W-1:0]                      regs_abort_ring;
   logic [TAG_W-1:0]                       regs_abort_tag;
   spb_rbus_req_t                          ring_rbus_req;
-`pragma diagnostic pop
   spb_rbus_rsp_t                          ring_rbus_rsp;
 
   logic                                   acc_valid;

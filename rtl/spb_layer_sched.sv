@@ -258,10 +258,7 @@ module spb_layer_sched
   logic      [NUM_DEC_SLOTS-1:0]             slot_renew;
   logic      [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] slot_next_seq;
 
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic      [NUM_LANES-1:0]                 obs_c2v_found;
-`pragma diagnostic pop
   logic      [NUM_LANES-1:0]                 dec_found;
   logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0] dec_slot;
   logic      [NUM_LANES-1:0][HOLD_W-1:0]     dec_hold;
@@ -359,8 +356,6 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0] slot_flowing;
 
   // Observation points for the bound checker and the testbench
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic [NUM_DEC_SLOTS-1:0]              obs_layer_start;
   logic [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] obs_layer_seq;
   logic [NUM_DEC_SLOTS-1:0]              obs_retire_valid;
@@ -371,7 +366,6 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0]              obs_edge_wait;
   logic [NUM_DEC_SLOTS-1:0][HOLD_SLOTS-1:0] obs_hold_written;
   logic [NUM_DEC_SLOTS-1:0]              obs_renew;
-`pragma diagnostic pop
 
   logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] retire_frame;
 

@@ -18,11 +18,8 @@ module spb_regs
   input  logic [31:0]           apb_pwdata,
   // Every write writes the whole register and protection is not checked, so
   // the byte strobes and PPROT are never read.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-port"
   input  logic [3:0]            apb_pstrb,
   input  logic [2:0]            apb_pprot,
-`pragma diagnostic pop
   output logic                  apb_pready,
   output logic [31:0]           apb_prdata,
   output logic                  apb_pslverr,

@@ -13,6 +13,9 @@ waivers=rtl/lint/verilator.vlt
 # every build leaves some of its constants and types unused.
 # A size cast of an int loop index, such as 4'(i), is signed by definition and
 # slang reports it as a sign conversion. Verilator -Wall checks every width.
+# Observation signals are set in the RTL for the bound checkers only, and the
+# APB byte strobes and PPROT are never read. Verilator -Wall still checks every
+# unused signal and port, with a waiver and reason for each in its own file.
 slang_flags=(
   -q
   -Weverything
@@ -20,6 +23,8 @@ slang_flags=(
   -Wno-unused-package-parameter
   -Wno-unused-package-typedef
   -Wno-sign-conversion
+  -Wno-unused-but-set-variable
+  -Wno-unused-port
 )
 
 status=0
