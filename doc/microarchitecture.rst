@@ -206,6 +206,57 @@ Each check engine holds two sorter contexts that take alternate steps, so an eng
 accepts a step every n_m cycles for any budget up to 2.n_m. A VN engine takes two
 candidates per cycle and completes a step within n_m cycles.
 
+2.6 Forward-backward unit
+-------------------------
+
+The FB unit of a lane (``spb_fb_unit``) holds up to eight rows and 32 edge tags in
+flight. Its row records (``spb_fb_rows``) keep the degree, settings, schedule position
+and done marks of each row in arrival order. The step scheduler (``spb_fb_pick``) runs
+the steps of Decoding Algorithm, Section 5.3, on six check engines in the order of the
+constant schedule table (``spb_fb_sched_rom``). It picks at most one step per cycle, the
+oldest ready row first, and a row never issues to an engine before every older row has
+issued all its steps there. The output stage (``spb_fb_out``) returns the outputs of the
+oldest row in edge order, and the row retires with the read of its last output.
+
+Every message of a row in flight is held in the message store (``spb_fb_store``) at
+word {row, index} of the bank of its kind. Each bank is an ``spb_ram_1r1w`` of 128 words
+of 487 bits. The store is split into banks because each of them needs its own port in
+the same cycle, as listed below.
+
+=========  ===================================  ==============================
+Bank       Written by                           Read by
+=========  ===================================  ==============================
+U, copy A  Row input                            A operand
+U, copy B  Row input                            B operand, output of degree 2
+F          Results F_1 to F_(dc-3)              A operand
+B          Results B_2 to B_(dc-2)              B operand
+V          Results V_k, F_(dc-2), B_1           Output
+=========  ===================================  ==============================
+
+F_(dc-2) and B_1 are written to the V bank as V_(dc-1) and V_0, because only the output
+reads them. A row of degree 2 has no steps, and its outputs are read from the B copy of
+U in cycles when no B operand is read.
+
+A step passes the stages below. None of them stalls, so a step is picked only when its
+engine reports that a step presented three cycles later will be taken
+(``in_ready_ahead``) and no other step is on its way to that engine. The check engines
+load their sorter contexts straight from the operand stage and hold no input register
+of their own.
+
+=====  ================  ===========================================================
+Cycle  Stage             Action
+=====  ================  ===========================================================
+t      Pick              Oldest ready row with a free engine
+t+1    Selection         Operand addresses to the U, F and B banks
+t+2    Read              Read data from the banks
+t+3    Operand           Read data registered, sorter context loaded
+=====  ================  ===========================================================
+
+Results are written back one per cycle, lowest engine first, and set the done mark of
+their message. An output is read when its done mark is set and the two-entry output
+queue has room for the data one cycle later. The edge tags are held in arrival order in
+an ``spb_ram_1r1w`` of 32 words.
+
 3. Profile Manager
 ==================
 
@@ -230,8 +281,10 @@ Section 2.4 of the interface specification holds by construction.
 4. Memories
 ===========
 
-Every RAM is an ``spb_ram`` instance: one port, no write mask, registered read data one
-cycle after the request. Arrays above 4,096 bits correspond to ASAP7 fakeram macros.
+Every RAM is an ``spb_ram`` instance (one port) or an ``spb_ram_1r1w`` instance (one
+read and one write port), without write mask and with registered read data one cycle
+after the request. Arrays above 4,096 bits correspond to ASAP7 fakeram macros
+(``spb_ram``) or fakeregfile macros (``spb_ram_1r1w``).
 
 =====================  ==========================================  ===========================
 Memory                 Organization                                Macros
@@ -239,6 +292,7 @@ Memory                 Organization                                Macros
 Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7_256x256
 Profile edge tables    16 copies x 384 words x 256 bits            16 x (256x256 + 2 x 64x256)
 Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
+FB message stores      8 lanes x 5 banks x 128 words x 487 bits    320 x fakeregfile_128x64
 =====================  ==========================================  ===========================
 
 The message memory is larger than the first estimate of about 1.3 Mbit because the

@@ -12,6 +12,9 @@ package spb_cn_pkg;
   localparam int ECN_CELLS   = NM_MAX;
   localparam int ECN_INDEX_W = $clog2(NM_MAX);
 
+  // Cycles from the pick of a step in the FB unit to its load into a sorter
+  localparam int ECN_LOAD_AHEAD = 3;
+
   // A list element is the pair (row of A, column of B). The cell also holds the
   // cost of its right neighbour in the row and the B cost one column further.
   typedef struct packed {
@@ -36,13 +39,8 @@ package spb_cn_pkg;
   localparam int FB_STEP_W    = $clog2(FB_STEPS_MAX + 1);
   localparam int FB_INDEX_W   = DEG_W;                    // index within a kind, 0 to 11
 
-  // Messages a row of degree dc holds at most at once, its own inputs
-  // included, whatever the timing of the engines (2.dc - 1 for the schedule)
-  localparam int FB_ROW_PEAK  = 2 * ROW_DEG_MAX - 1;
-
-  // Rows in flight, message slots and edge tags of one unit
+  // Rows in flight and edge tags of one unit
   localparam int FB_ROWS      = 8;
-  localparam int FB_SLOTS     = 48;
   localparam int FB_TAGS      = 32;
 
   // U: row input, F and B: forward and backward partial, V: middle output
@@ -57,6 +55,20 @@ package spb_cn_pkg;
     spb_fb_kind_e           kind;
     logic [FB_INDEX_W-1:0]  index;
   } spb_fb_msg_id_t;
+
+  // Each row in flight owns a fixed region of FB_MARKS words in every bank of
+  // the message store, addressed by row and index
+  localparam int FB_ROW_W     = $clog2(FB_ROWS);
+  localparam int FB_KINDS     = 4;
+  localparam int FB_MARKS     = 1 << FB_INDEX_W;
+  localparam int FB_ADDR_W    = FB_ROW_W + FB_INDEX_W;
+  localparam int FB_DEPTH     = FB_ROWS * FB_MARKS;
+
+  // Message of a row in flight, and the tag a step carries through its engine
+  typedef struct packed {
+    logic [FB_ROW_W-1:0]    row;
+    spb_fb_msg_id_t         id;
+  } spb_fb_key_t;
 
   // One step of a row schedule: the message it produces and its engine
   typedef struct packed {

@@ -13,6 +13,7 @@ module spb_ecn_sorter
 
   input  logic                load_valid,
   output logic                load_ready,
+  output logic                load_ready_ahead,
   input  spb_msg_t            load_a,
   input  spb_msg_t            load_b,
   input  logic [NM_W-1:0]     load_nm,
@@ -71,6 +72,12 @@ module spb_ecn_sorter
   assign pop_last   = pop && (left_q == '0);
   assign load_ready = (!busy_q || stop_hit || pop_last) && (flight_q != 2'd2);
   assign load       = load_valid && load_ready;
+
+  // Ready again within ECN_LOAD_AHEAD cycles unless a step is loaded first:
+  // a running step pops once a cycle until its budget is spent, and only a
+  // load raises the count of steps in flight.
+  assign load_ready_ahead = (flight_q != 2'd2)
+                            && (!busy_q || stop_hit || (left_q <= BUDGET_W'(ECN_LOAD_AHEAD)));
 
   // ---------------------------------------------------------------------------
   // Load

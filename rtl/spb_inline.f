@@ -34,6 +34,10 @@ rtl/spb_vn_unit.sv
 rtl/spb_ecn_sorter.sv
 rtl/spb_ecn.sv
 rtl/spb_fb_sched_rom.sv
+rtl/spb_fb_rows.sv
+rtl/spb_fb_pick.sv
+rtl/spb_fb_store.sv
+rtl/spb_fb_out.sv
 rtl/spb_fb_unit.sv
 rtl/spb_cn_array.sv
 rtl/spb_decision.sv

@@ -23,6 +23,10 @@ export SDC_FILE        = $(SPB_SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# The netlist is flattened, except for modules that carry the keep_hierarchy
+# attribute in the RTL (the check engine spb_ecn). Their instances stay
+# modules of their own in the synthesized netlist.
+
 # The platform adder map is left out, so adders go through the generic mapping.
 export ADDER_MAP_FILE =
 

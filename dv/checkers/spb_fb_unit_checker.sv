@@ -1,58 +1,49 @@
 // =============================================================================
-// spb_fb_unit_checker.sv : forward-backward unit protocol and pool checks
+// spb_fb_unit_checker.sv : forward-backward unit protocol and row checks
 // =============================================================================
 
 module spb_fb_unit_checker
   import spb_pkg::*;
   import spb_cn_pkg::*;
-#(
-  parameter int ROWS  = 8,
-  parameter int SLOTS = 48,
-  parameter int TAGS  = 32
-) (
-  input logic                                  clk,
-  input logic                                  rst_n,
+(
+  input logic                                           clk,
+  input logic                                           rst_n,
 
-  input logic                                  in_valid,
-  input logic                                  in_ready,
-  input spb_msg_t                              in_msg,
-  input spb_engine_cfg_t                       in_cfg,
-  input spb_edge_tag_t                         in_tag,
-  input logic                                  out_valid,
-  input logic                                  out_ready,
-  input spb_msg_t                              out_msg,
-  input spb_edge_tag_t                         out_tag,
+  input logic                                           in_valid,
+  input logic                                           in_ready,
+  input spb_msg_t                                       in_msg,
+  input spb_engine_cfg_t                                in_cfg,
+  input spb_edge_tag_t                                  in_tag,
+  input logic                                           out_valid,
+  input logic                                           out_ready,
+  input spb_msg_t                                       out_msg,
+  input spb_edge_tag_t                                  out_tag,
 
-  input logic                                  in_take,
-  input logic                                  in_new_row,
-  input logic [DEG_W-1:0]                      in_index,
-  input logic [$clog2(SLOTS)-1:0]              in_slot,
-  input logic                                  wb_take,
-  input logic [$clog2(SLOTS)-1:0]              wb_slot,
-  input logic [SLOTS-1:0]                      slot_used_q,
-  input logic [$clog2(SLOTS+1)-1:0]            free_count_q,
-  input logic [$clog2(SLOTS+1):0]              spare,
-  input logic [SLOTS-1:0]                      hit_a,
-  input logic [SLOTS-1:0]                      hit_b,
-  input logic [SLOTS-1:0]                      hit_out,
-  input logic                                  sel_valid_q,
-  input logic                                  sel_accept,
-  input logic                                  out_load,
-  input logic                                  retire,
-  input logic [$clog2(ROWS)-1:0]               out_sel_row_q,
-  input logic [$clog2(ROWS)-1:0]               row_head_q,
-  input logic [$clog2(ROWS)-1:0]               open_row_q,
-  input logic [$clog2(ROWS+1)-1:0]             row_count_q,
-  input logic [ROWS-1:0]                       row_active_q,
-  input logic [ROWS-1:0]                       row_open_q,
-  input logic [ROWS-1:0][DEG_W-1:0]            row_edges_q,
-  input spb_engine_cfg_t [ROWS-1:0]            row_cfg_q,
-  input logic [ROWS-1:0][$clog2(SLOTS+1)-1:0]  row_held_q,
-  input logic [$clog2(TAGS+1)-1:0]             tag_count_q
+  input logic                                           in_take,
+  input logic                                           in_new_row,
+  input logic            [FB_INDEX_W-1:0]               in_index,
+  input logic            [FB_ROW_W-1:0]                 open_row_q,
+  input logic            [FB_ROW_W:0]                   row_count_q,
+  input logic            [FB_ROWS-1:0]                  row_active_q,
+  input logic            [FB_ROWS-1:0]                  row_open_q,
+  input spb_engine_cfg_t [FB_ROWS-1:0]                  row_cfg_q,
+  input logic [FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
+  input logic            [FB_ROW_W-1:0]                 row_head_q,
+
+  input logic                                           sel_valid_q,
+  input logic            [FB_ROW_W-1:0]                 sel_row_q,
+  input spb_fb_msg_id_t                                 sel_a_q,
+  input spb_fb_msg_id_t                                 sel_b_q,
+  input logic                                           op_valid_q,
+  input logic            [FB_ENGINE_W-1:0]              op_engine_q,
+  input logic            [FB_ENGINES-1:0]               engine_in_ready,
+
+  input logic                                           wb_take,
+  input spb_fb_key_t                                    wb_key,
+  input logic                                           retire
 );
 
-  localparam int POOL_CNT_W = $clog2(SLOTS + 1);
-  localparam int DEPTH      = 64;
+  localparam int DEPTH = 64;
 
   // ---------------------------------------------------------------------------
   // Message invariants
@@ -100,26 +91,17 @@ module spb_fb_unit_checker
   assign out_ok = valid_msg(out_msg, int'(cfg_queue[queue_read_q].nm));
 
   // ---------------------------------------------------------------------------
-  // Pool bookkeeping
+  // Operands and results of the steps
   // ---------------------------------------------------------------------------
-  logic [POOL_CNT_W-1:0] free_slots;
-  logic [POOL_CNT_W-1:0] held_total;
-  logic                  held_bounded;
+  logic operands_done;
+  logic result_fresh;
 
-  always_comb begin
-    free_slots   = '0;
-    held_total   = '0;
-    held_bounded = 1'b1;
-    for (int s = 0; s < SLOTS; s++) begin
-      free_slots = free_slots + POOL_CNT_W'(!slot_used_q[s]);
-    end
-    for (int r = 0; r < ROWS; r++) begin
-      held_total = held_total + row_held_q[r];
-      if (row_active_q[r] && !row_open_q[r]) begin
-        held_bounded = held_bounded && (int'(row_held_q[r]) <= 2 * int'(row_edges_q[r]) - 1);
-      end
-    end
-  end
+  assign operands_done = row_active_q[sel_row_q] && !row_open_q[sel_row_q]
+                         && ((sel_a_q.kind == FB_U) || row_done_q[sel_row_q][sel_a_q.kind][sel_a_q.index])
+                         && ((sel_b_q.kind == FB_U) || row_done_q[sel_row_q][sel_b_q.kind][sel_b_q.index]);
+  assign result_fresh  = row_active_q[wb_key.row] && !row_open_q[wb_key.row]
+                         && (wb_key.id.kind != FB_U)
+                         && !row_done_q[wb_key.row][wb_key.id.kind][wb_key.id.index];
 
   // ---------------------------------------------------------------------------
   // Handshakes and rows
@@ -153,61 +135,27 @@ module spb_fb_unit_checker
     else $error("fb settings change within a row");
 
   a_row_count: assert property (@(posedge clk) disable iff (!rst_n)
-    int'(row_count_q) <= ROWS)
+    int'(row_count_q) <= FB_ROWS)
     else $error("fb row records overflow");
 
-  a_retire_head: assert property (@(posedge clk) disable iff (!rst_n)
-    out_load |-> out_sel_row_q == row_head_q)
-    else $error("fb output from a row that is not the oldest");
+  a_retire_closed: assert property (@(posedge clk) disable iff (!rst_n)
+    retire |-> row_active_q[row_head_q] && !row_open_q[row_head_q])
+    else $error("fb retires a row that is not complete");
 
-  a_retire_clean: assert property (@(posedge clk) disable iff (!rst_n)
-    retire |-> int'(row_held_q[row_head_q]) == 1)
-    else $error("fb row retires with slots still held");
+  // ---------------------------------------------------------------------------
+  // Issue and write-back
+  // ---------------------------------------------------------------------------
+  a_operands_done: assert property (@(posedge clk) disable iff (!rst_n)
+    sel_valid_q |-> operands_done)
+    else $error("fb step reads an operand that is not written yet");
 
   a_issue_taken: assert property (@(posedge clk) disable iff (!rst_n)
-    sel_valid_q |-> sel_accept)
-    else $error("fb selected step not taken by its engine at once");
+    op_valid_q |-> engine_in_ready[op_engine_q])
+    else $error("fb step not taken by engine %0d when its operands arrive", op_engine_q);
 
-  // ---------------------------------------------------------------------------
-  // Slots and tag queue
-  // ---------------------------------------------------------------------------
-  a_free_count: assert property (@(posedge clk) disable iff (!rst_n)
-    free_slots == free_count_q && int'(held_total) == SLOTS - int'(free_count_q))
-    else $error("fb slot counts disagree");
-
-  // Each property holds one implication: Verilator drops the disable clause of
-  // a property that joins implications with 'and', so those fire in reset.
-  a_alloc_input: assert property (@(posedge clk) disable iff (!rst_n)
-    in_take |-> !slot_used_q[in_slot])
-    else $error("fb input takes a used slot");
-
-  a_alloc_result: assert property (@(posedge clk) disable iff (!rst_n)
-    wb_take |-> !slot_used_q[wb_slot] && !(in_take && (in_slot == wb_slot)))
-    else $error("fb result takes a used slot");
-
-  a_read_operand: assert property (@(posedge clk) disable iff (!rst_n)
-    sel_valid_q |-> $onehot(hit_a) && $onehot(hit_b))
-    else $error("fb operand found %0d and %0d times in the pool", $countones(hit_a), $countones(hit_b));
-
-  a_read_output: assert property (@(posedge clk) disable iff (!rst_n)
-    out_load |-> $onehot(hit_out))
-    else $error("fb output found %0d times in the pool", $countones(hit_out));
-
-  a_reserve: assert property (@(posedge clk) disable iff (!rst_n)
-    int'(spare) >= FB_ROW_PEAK)
-    else $error("fb pool below the reserve of the oldest row");
-
-  a_row_peak: assert property (@(posedge clk) disable iff (!rst_n)
-    held_bounded)
-    else $error("fb row holds more slots than its peak");
-
-  a_tag_room: assert property (@(posedge clk) disable iff (!rst_n)
-    in_take |-> int'(tag_count_q) < TAGS)
-    else $error("fb tag queue overflow");
-
-  a_tag_present: assert property (@(posedge clk) disable iff (!rst_n)
-    out_load |-> tag_count_q != '0)
-    else $error("fb tag queue underflow");
+  a_result_fresh: assert property (@(posedge clk) disable iff (!rst_n)
+    wb_take |-> result_fresh)
+    else $error("fb result written twice or to a row not in flight");
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -219,6 +167,6 @@ module spb_fb_unit_checker
     out_valid && !out_ready);
 
   c_rows_full: cover property (@(posedge clk) disable iff (!rst_n)
-    int'(row_count_q) == ROWS);
+    int'(row_count_q) == FB_ROWS);
 
 endmodule

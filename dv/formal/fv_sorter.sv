@@ -46,20 +46,21 @@ module fv_sorter
   spb_ecn_sorter #(
     .TAG_BITS (TAG_BITS)
   ) u_dut (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .load_valid   (load_valid),
-    .load_ready   (load_ready),
-    .load_a       (load_a),
-    .load_b       (load_b),
-    .load_nm      (load_nm),
-    .load_budget  (load_budget),
-    .load_offset  (load_offset),
-    .load_tag     ('0),
-    .result_valid (result_valid),
-    .result_ready (result_ready),
-    .result_msg   (result_msg),
-    .result_tag   (result_tag)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .load_valid       (load_valid),
+    .load_ready       (load_ready),
+    .load_ready_ahead (),
+    .load_a           (load_a),
+    .load_b           (load_b),
+    .load_nm          (load_nm),
+    .load_budget      (load_budget),
+    .load_offset      (load_offset),
+    .load_tag         ('0),
+    .result_valid     (result_valid),
+    .result_ready     (result_ready),
+    .result_msg       (result_msg),
+    .result_tag       (result_tag)
   );
 
   // ---------------------------------------------------------------------------

@@ -2,6 +2,7 @@ rtl/spb_pkg.sv
 rtl/spb_core_pkg.sv
 rtl/spb_former_pkg.sv
 rtl/spb_cn_pkg.sv
+rtl/spb_ram_1r1w.sv
 rtl/spb_ram.sv
 rtl/spb_core_fifo.sv
 rtl/spb_core_fork.sv
@@ -18,6 +19,10 @@ rtl/spb_vn_unit.sv
 rtl/spb_ecn_sorter.sv
 rtl/spb_ecn.sv
 rtl/spb_fb_sched_rom.sv
+rtl/spb_fb_rows.sv
+rtl/spb_fb_pick.sv
+rtl/spb_fb_store.sv
+rtl/spb_fb_out.sv
 rtl/spb_fb_unit.sv
 -v rtl/spb_cn_array.sv
 rtl/spb_decision.sv
