@@ -2,10 +2,8 @@
 // spb_fb_out.sv : output order and edge tags of the FB unit
 // =============================================================================
 
-// Outputs leave in edge order of the oldest row. V_0 is B_1 and V_(dc-1) is
-// F_(dc-2), both kept in the V bank. A row of degree 2 swaps its inputs. A
-// read is started only when the two-entry output queue has room for its data
-// one cycle later, and the row retires with the read of its last output.
+// A read is started only when the output queue has room for its data one
+// cycle later. The row retires with the read of its last output.
 module spb_fb_out
   import spb_pkg::*;
   import spb_cn_pkg::*;

@@ -1,13 +1,10 @@
 // =============================================================================
-// spb_fb_pick.sv : step pick and operand read stages of the FB unit
+// spb_fb_pick.sv : step pick and operand stages of the FB unit
 // =============================================================================
 
-// A step is picked in cycle t, reads its operands from the message store in
-// t + 1 (selection stage), finds the read data in t + 2 (read stage) and is
-// loaded into its engine from the operand stage in t + 3. The stages never
-// stall: a step is picked only when its engine reports that a step presented
-// ECN_LOAD_AHEAD cycles later will be taken, and no other step is on its way
-// to that engine.
+// The stages after the pick never stall. A step is picked only when its
+// engine reports that a step presented ECN_LOAD_AHEAD cycles later will be
+// taken, and no other step is on its way to that engine.
 module spb_fb_pick
   import spb_pkg::*;
   import spb_cn_pkg::*;

@@ -5,18 +5,19 @@
 bind spb_ecn spb_ecn_checker #(
   .TAG_BITS (TAG_BITS)
 ) u_ecn_checker (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .in_valid  (in_valid),
-  .in_ready  (in_ready),
-  .in_a      (in_a),
-  .in_b      (in_b),
-  .in_cfg    (in_cfg),
-  .in_tag    (in_tag),
-  .out_valid (out_valid),
-  .out_ready (out_ready),
-  .out_msg   (out_msg),
-  .out_tag   (out_tag)
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .in_valid       (in_valid),
+  .in_ready       (in_ready),
+  .in_ready_ahead (in_ready_ahead),
+  .in_a           (in_a),
+  .in_b           (in_b),
+  .in_cfg         (in_cfg),
+  .in_tag         (in_tag),
+  .out_valid      (out_valid),
+  .out_ready      (out_ready),
+  .out_msg        (out_msg),
+  .out_tag        (out_tag)
 );
 
 bind spb_ecn_sorter spb_ecn_sorter_checker #(

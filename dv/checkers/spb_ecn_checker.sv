@@ -12,6 +12,7 @@ module spb_ecn_checker
 
   input logic                in_valid,
   input logic                in_ready,
+  input logic                in_ready_ahead,
   input spb_msg_t            in_a,
   input spb_msg_t            in_b,
   input spb_engine_cfg_t     in_cfg,
@@ -132,6 +133,11 @@ module spb_ecn_checker
     out_valid && !out_ready |=> out_valid && $stable(out_msg) && $stable(out_tag))
     else $error("ecn output changed while stalled");
 
+  // The look-ahead covers ECN_LOAD_AHEAD = 3 cycles.
+  a_ready_ahead: assert property (@(posedge clk) disable iff (!rst_n)
+    in_ready_ahead && !in_take ##1 !in_take ##1 !in_take |=> in_ready)
+    else $error("ecn not ready three cycles after it announced it");
+
   a_queue_room: assert property (@(posedge clk) disable iff (!rst_n)
     in_take |-> int'(queue_count_q) < DEPTH)
     else $error("ecn holds more steps than expected");
@@ -185,6 +191,9 @@ module spb_ecn_checker
 
   c_in_nm32: cover property (@(posedge clk) disable iff (!rst_n)
     in_valid && in_ready && in_cfg.nm == NM_W'(32));
+
+  c_ready_ahead_busy: cover property (@(posedge clk) disable iff (!rst_n)
+    in_ready_ahead && !in_ready);
 
   c_in_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
     in_valid && !in_ready);
