@@ -125,14 +125,15 @@ queue stops the staging.
 The latency of a layer runs from its issue to the last of its results (C2V writes,
 decisions and row results). The statement of work requires less than 128 cycles for
 the test code. The figures below were measured with two test-code frames decoding at
-once, every frame running all ten iterations, and the maximum misses the requirement.
+once, every frame running all ten iterations, and both the average and the maximum
+miss the requirement.
 
 =====================================  ==========
 Measure                                Cycles
 =====================================  ==========
-Layer latency, average                 128.8
-Layer latency, maximum                 152
-Codeword interval, average             2,995
+Layer latency, average                 131.0
+Layer latency, maximum                 154
+Codeword interval, average             3,006
 =====================================  ==========
 
 For lanes 0 and 7 the average time from issue to the last C2V message is about 108
