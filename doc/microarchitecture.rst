@@ -253,10 +253,13 @@ t+2    Read              Read data from the banks
 t+3    Operand           Read data registered, sorter context loaded
 =====  ================  ===========================================================
 
-Results are written back one per cycle, lowest engine first, and set the done mark of
-their message. An output is read when its done mark is set and the two-entry output
-queue has room for the data one cycle later. The edge tags are held in arrival order in
-an ``spb_ram_1r1w`` of 32 words.
+Results are taken one per cycle, lowest engine first, registered and written to the
+store in the next cycle. The done mark of a message is set when the result is taken,
+a cycle before the write, and an operand read, made a cycle after the pick, always
+follows the write. An output is read when its done mark is set, its word is not being
+written in the same cycle and the two-entry output queue has room for the data one
+cycle later. The edge tags are held
+in arrival order in an ``spb_ram_1r1w`` of 32 words.
 
 3. Profile Manager
 ==================

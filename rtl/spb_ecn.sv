@@ -10,7 +10,6 @@
 (* keep_hierarchy *)
 module spb_ecn
   import spb_pkg::*;
-  import spb_cn_pkg::*;
 #(
   parameter int TAG_BITS = 8
 ) (

@@ -32,11 +32,12 @@ module spb_ecn_sorter
   localparam int COUNT_W = INDEX_W + 1;
   localparam int SYMS    = 1 << SYM_W;
 
-  localparam logic [NM_W-1:0]  NM_ONE     = NM_W'(1);
-  localparam logic [NM_W-1:0]  NM_TWO     = NM_W'(2);
-  localparam logic [INDEX_W:0] AFTER_STEP = (INDEX_W + 1)'(3);
-  localparam logic [SUM_W:0]   SAT_LIMIT  = (SUM_W + 1)'(COST_MAX);
-  localparam logic [SYMS-1:0]  SYM_ONE    = SYMS'(1);
+  localparam logic [NM_W-1:0]     NM_ONE     = NM_W'(1);
+  localparam logic [NM_W-1:0]     NM_TWO     = NM_W'(2);
+  localparam logic [INDEX_W:0]    AFTER_STEP = (INDEX_W + 1)'(3);
+  localparam logic [SUM_W:0]      SAT_LIMIT  = (SUM_W + 1)'(COST_MAX);
+  localparam logic [SYMS-1:0]     SYM_ONE    = SYMS'(1);
+  localparam logic [BUDGET_W-1:0] LEFT_AHEAD = BUDGET_W'(ECN_LOAD_AHEAD);
 
   function automatic logic [COST_W-1:0] sat_cost(input logic [SUM_W:0] value);
     return (value > SAT_LIMIT) ? COST_W'(COST_MAX) : value[COST_W-1:0];
@@ -77,7 +78,7 @@ module spb_ecn_sorter
   // a running step pops once a cycle until its budget is spent, and only a
   // load raises the count of steps in flight.
   assign load_ready_ahead = (flight_q != 2'd2)
-                            && (!busy_q || stop_hit || (left_q <= BUDGET_W'(ECN_LOAD_AHEAD)));
+                            && (!busy_q || stop_hit || (left_q <= LEFT_AHEAD));
 
   // ---------------------------------------------------------------------------
   // Load

@@ -26,6 +26,10 @@ module spb_fb_out
   output logic            [FB_INDEX_W-1:0]               out_index,
   input  spb_msg_t                                       out_read_msg,
   input  logic                                           out_port_busy,
+  input  logic                                           wb_valid_q,
+  input  spb_fb_kind_e                                   wb_bank_q,
+  input  logic            [FB_ROW_W-1:0]                 wb_row_q,
+  input  logic            [FB_INDEX_W-1:0]               wb_index_q,
   output logic                                           retire,
 
   output logic                                           out_valid,
@@ -61,6 +65,7 @@ module spb_fb_out
   logic                  out_found;
   logic                  out_room;
   logic                  out_take;
+  logic                  out_written;
 
   assign out_degree     = row_edges_q[row_head_q];
   assign out_last       = out_index_q == out_degree - DEG_ONE;
@@ -79,10 +84,14 @@ module spb_fb_out
     end
   end
 
+  // The done mark of a result is set a cycle before its word is written
+  assign out_written = wb_valid_q && (wb_bank_q == FB_V) && (wb_row_q == row_head_q)
+                       && (wb_index_q == out_index_q);
+
   assign out_take  = out_valid && out_ready;
-  assign out_room  = (2'(queue_count_q) + 2'(read_pending_q) - 2'(out_take)) < 2'd2;
+  assign out_room  = (queue_count_q + 2'(read_pending_q) - 2'(out_take)) < 2'd2;
   assign out_found = row_active_q[row_head_q] && !row_open_q[row_head_q] && out_done;
-  assign out_read  = out_found && out_room && !(out_from_input && out_port_busy);
+  assign out_read  = out_found && out_room && !(out_from_input && out_port_busy) && !out_written;
   assign retire    = out_read && out_last;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -15,7 +15,6 @@ module spb_fb_rows
   input  logic                                        in_take,
   input  logic                                        in_last,
   input  spb_engine_cfg_t                             in_cfg,
-  output logic                                        in_new_row,
   output logic            [FB_ROW_W-1:0]              in_row,
   output logic            [FB_INDEX_W-1:0]            in_index,
   output logic                                        in_row_room,
@@ -34,9 +33,7 @@ module spb_fb_rows
   output spb_engine_cfg_t [FB_ROWS-1:0]               row_cfg_q,
   output spb_fb_step_t    [FB_ROWS-1:0]               row_step_q,
   output logic [FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
-  output logic            [FB_ROW_W-1:0]              row_head_q,
-  output logic            [FB_ROW_W:0]                row_count_q,
-  output logic            [FB_ROW_W-1:0]              open_row_q
+  output logic            [FB_ROW_W-1:0]              row_head_q
 );
 
   localparam logic [FB_ROW_W:0]    ROW_TOTAL = (FB_ROW_W + 1)'(FB_ROWS);
@@ -51,7 +48,10 @@ module spb_fb_rows
 
   logic [FB_ROWS-1:0][FB_STEP_W-1:0] row_ptr_q;
   logic [FB_ROW_W-1:0]               row_tail_q;
+  logic [FB_ROW_W:0]                 row_count_q;
   logic                              open_valid_q;
+  logic [FB_ROW_W-1:0]               open_row_q;
+  logic                              in_new_row;
 
   // ---------------------------------------------------------------------------
   // Arrival

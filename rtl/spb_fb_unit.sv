@@ -37,7 +37,6 @@ module spb_fb_unit
   // ---------------------------------------------------------------------------
   // Row records
   // ---------------------------------------------------------------------------
-  logic                                           in_new_row;
   logic            [FB_ROW_W-1:0]                 in_row;
   logic            [FB_INDEX_W-1:0]               in_index;
   logic                                           in_row_room;
@@ -51,13 +50,11 @@ module spb_fb_unit
   spb_fb_step_t    [FB_ROWS-1:0]                  row_step_q;
   logic [FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q;
   logic            [FB_ROW_W-1:0]                 row_head_q;
-  logic            [FB_ROW_W:0]                   row_count_q;
-  logic            [FB_ROW_W-1:0]                 open_row_q;
 
   logic                                           pick;
   logic            [FB_ROW_W-1:0]                 pick_row;
-  logic                                           wb_take;
-  spb_fb_key_t                                    wb_key;
+  logic                                           result_take;
+  spb_fb_key_t                                    result_key;
   logic                                           retire;
 
   assign in_ready = in_row_room && in_tag_room;
@@ -69,14 +66,13 @@ module spb_fb_unit
     .in_take      (in_take),
     .in_last      (in_tag.pos_last),
     .in_cfg       (in_cfg),
-    .in_new_row   (in_new_row),
     .in_row       (in_row),
     .in_index     (in_index),
     .in_row_room  (in_row_room),
     .pick         (pick),
     .pick_row     (pick_row),
-    .wb_take      (wb_take),
-    .wb_key       (wb_key),
+    .wb_take      (result_take),
+    .wb_key       (result_key),
     .retire       (retire),
     .row_active_q (row_active_q),
     .row_open_q   (row_open_q),
@@ -84,9 +80,7 @@ module spb_fb_unit
     .row_cfg_q    (row_cfg_q),
     .row_step_q   (row_step_q),
     .row_done_q   (row_done_q),
-    .row_head_q   (row_head_q),
-    .row_count_q  (row_count_q),
-    .open_row_q   (open_row_q)
+    .row_head_q   (row_head_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -129,7 +123,12 @@ module spb_fb_unit
   // Engines
   // ---------------------------------------------------------------------------
   logic        [FB_ENGINES-1:0] engine_in_valid;
+  // A step goes to an engine only after the engine has announced that it will
+  // take it, so the engine's ready is read only by the bound checker.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic        [FB_ENGINES-1:0] engine_in_ready;
+`pragma diagnostic pop
   logic        [FB_ENGINES-1:0] engine_out_valid;
   logic        [FB_ENGINES-1:0] engine_out_ready;
   spb_msg_t    [FB_ENGINES-1:0] engine_out_msg;
@@ -165,36 +164,63 @@ module spb_fb_unit
   // Write-back
   // ---------------------------------------------------------------------------
   // One result a cycle, lowest engine first. F_(dc-2) and B_1 go to the V
-  // bank as V_(dc-1) and V_0, because only the output reads them.
-  logic [FB_ENGINES-1:0]   wb_grant;
-  spb_msg_t                wb_msg;
-  logic [DEG_W-1:0]        wb_degree;
-  spb_fb_kind_e            wb_bank;
-  logic [FB_INDEX_W-1:0]   wb_index;
+  // bank as V_(dc-1) and V_0, because only the output reads them. The result
+  // is registered before it is written, because the engine outputs fan out to
+  // every tile of three banks. Its done mark is set a cycle before the write,
+  // which an operand read, made a cycle after the pick, never meets. The
+  // output stage holds back a read of the word being written.
+  logic [FB_ENGINES-1:0]   result_grant;
+  spb_msg_t                result_msg;
+  logic                    wb_valid_q;
+  logic [FB_ROW_W-1:0]     wb_row_q;
+  logic [DEG_W-1:0]        result_degree;
+  spb_fb_kind_e            result_bank;
+  logic [FB_INDEX_W-1:0]   result_index;
+
+  spb_fb_kind_e            wb_bank_q;
+  logic [FB_INDEX_W-1:0]   wb_index_q;
+  spb_msg_t                wb_msg_q;
 
   always_comb begin
-    wb_grant = engine_out_valid & (~engine_out_valid + FB_ENGINES'(1'b1));
-    wb_key   = '0;
-    wb_msg   = '0;
+    result_grant = engine_out_valid & (~engine_out_valid + FB_ENGINES'(1'b1));
+    result_key   = '0;
+    result_msg   = '0;
     for (int e = 0; e < FB_ENGINES; e++) begin
-      wb_key = wb_key | (wb_grant[e] ? engine_out_key[e] : spb_fb_key_t'('0));
-      wb_msg = wb_msg | (wb_grant[e] ? engine_out_msg[e] : spb_msg_t'('0));
+      result_key = result_key | (result_grant[e] ? engine_out_key[e] : spb_fb_key_t'('0));
+      result_msg = result_msg | (result_grant[e] ? engine_out_msg[e] : spb_msg_t'('0));
     end
   end
 
-  assign engine_out_ready = wb_grant;
-  assign wb_take          = engine_out_valid != '0;
-  assign wb_degree        = row_edges_q[wb_key.row];
+  assign engine_out_ready = result_grant;
+  assign result_take      = engine_out_valid != '0;
+  assign result_degree    = row_edges_q[result_key.row];
 
   always_comb begin
-    wb_bank  = wb_key.id.kind;
-    wb_index = wb_key.id.index;
-    if ((wb_key.id.kind == FB_F) && (wb_key.id.index == wb_degree - DEG_TWO)) begin
-      wb_bank  = FB_V;
-      wb_index = wb_degree - DEG_ONE;
-    end else if ((wb_key.id.kind == FB_B) && (wb_key.id.index == INDEX_ONE)) begin
-      wb_bank  = FB_V;
-      wb_index = '0;
+    result_bank  = result_key.id.kind;
+    result_index = result_key.id.index;
+    if ((result_key.id.kind == FB_F) && (result_key.id.index == result_degree - DEG_TWO)) begin
+      result_bank  = FB_V;
+      result_index = result_degree - DEG_ONE;
+    end else if ((result_key.id.kind == FB_B) && (result_key.id.index == INDEX_ONE)) begin
+      result_bank  = FB_V;
+      result_index = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= result_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_take) begin
+      wb_row_q   <= result_key.row;
+      wb_bank_q  <= result_bank;
+      wb_index_q <= result_index;
+      wb_msg_q   <= result_msg;
     end
   end
 
@@ -214,11 +240,11 @@ module spb_fb_unit
     .in_row         (in_row),
     .in_index       (in_index),
     .in_msg         (in_msg),
-    .wb_write       (wb_take),
-    .wb_bank        (wb_bank),
-    .wb_row         (wb_key.row),
-    .wb_index       (wb_index),
-    .wb_msg         (wb_msg),
+    .wb_write       (wb_valid_q),
+    .wb_bank        (wb_bank_q),
+    .wb_row         (wb_row_q),
+    .wb_index       (wb_index_q),
+    .wb_msg         (wb_msg_q),
     .sel_valid      (sel_valid_q),
     .sel_row        (sel_row_q),
     .sel_a          (sel_a_q),
@@ -252,6 +278,10 @@ module spb_fb_unit
     .out_index      (out_index),
     .out_read_msg   (out_read_msg),
     .out_port_busy  (out_port_busy),
+    .wb_valid_q     (wb_valid_q),
+    .wb_bank_q      (wb_bank_q),
+    .wb_row_q       (wb_row_q),
+    .wb_index_q     (wb_index_q),
     .retire         (retire),
     .out_valid      (out_valid),
     .out_ready      (out_ready),

@@ -15,13 +15,9 @@ bind spb_fb_unit spb_fb_unit_checker u_fb_unit_checker (
   .out_msg         (out_msg),
   .out_tag         (out_tag),
   .in_take         (in_take),
-  .in_new_row      (in_new_row),
   .in_index        (in_index),
-  .open_row_q      (open_row_q),
-  .row_count_q     (row_count_q),
   .row_active_q    (row_active_q),
   .row_open_q      (row_open_q),
-  .row_cfg_q       (row_cfg_q),
   .row_done_q      (row_done_q),
   .row_head_q      (row_head_q),
   .sel_valid_q     (sel_valid_q),
@@ -31,9 +27,20 @@ bind spb_fb_unit spb_fb_unit_checker u_fb_unit_checker (
   .op_valid_q      (op_valid_q),
   .op_engine_q     (op_engine_q),
   .engine_in_ready (engine_in_ready),
-  .wb_take         (wb_take),
-  .wb_key          (wb_key),
+  .wb_take         (result_take),
+  .wb_key          (result_key),
   .retire          (retire)
+);
+
+bind spb_fb_rows spb_fb_rows_checker u_fb_rows_checker (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .in_take     (in_take),
+  .in_cfg      (in_cfg),
+  .in_new_row  (in_new_row),
+  .open_row_q  (open_row_q),
+  .row_cfg_q   (row_cfg_q),
+  .row_count_q (row_count_q)
 );
 
 bind spb_fb_store spb_fb_store_checker u_fb_store_checker (

@@ -20,13 +20,9 @@ module spb_fb_unit_checker
   input spb_edge_tag_t                                  out_tag,
 
   input logic                                           in_take,
-  input logic                                           in_new_row,
   input logic            [FB_INDEX_W-1:0]               in_index,
-  input logic            [FB_ROW_W-1:0]                 open_row_q,
-  input logic            [FB_ROW_W:0]                   row_count_q,
   input logic            [FB_ROWS-1:0]                  row_active_q,
   input logic            [FB_ROWS-1:0]                  row_open_q,
-  input spb_engine_cfg_t [FB_ROWS-1:0]                  row_cfg_q,
   input logic [FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
   input logic            [FB_ROW_W-1:0]                 row_head_q,
 
@@ -130,14 +126,6 @@ module spb_fb_unit_checker
     in_take |-> (in_tag.pos_last ? (int'(in_index) >= 1) : (int'(in_index) < ROW_DEG_MAX - 1)))
     else $error("fb row degree outside 2 to 12");
 
-  a_row_cfg: assert property (@(posedge clk) disable iff (!rst_n)
-    in_take && !in_new_row |-> in_cfg == row_cfg_q[open_row_q])
-    else $error("fb settings change within a row");
-
-  a_row_count: assert property (@(posedge clk) disable iff (!rst_n)
-    int'(row_count_q) <= FB_ROWS)
-    else $error("fb row records overflow");
-
   a_retire_closed: assert property (@(posedge clk) disable iff (!rst_n)
     retire |-> row_active_q[row_head_q] && !row_open_q[row_head_q])
     else $error("fb retires a row that is not complete");
@@ -165,8 +153,5 @@ module spb_fb_unit_checker
 
   c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
     out_valid && !out_ready);
-
-  c_rows_full: cover property (@(posedge clk) disable iff (!rst_n)
-    int'(row_count_q) == FB_ROWS);
 
 endmodule

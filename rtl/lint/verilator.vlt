@@ -29,6 +29,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_syndrome.sv" -match "*'in_tag'*"
 // never reads the field size.
 lint_off -rule UNUSEDSIGNAL -file "*/spb_ecn.sv" -match "*'in_cfg'*"
 
+// Forward-backward unit
+// A step is presented to an engine only after the engine has announced that it
+// will take it, so the engine's ready is read only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_fb_unit.sv" -match "*'engine_in_ready'*"
+
 // Check node package
 // The package holds the types of the check engine and the forward-backward
 // unit, and each of them uses only its own.

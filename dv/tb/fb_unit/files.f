@@ -12,6 +12,7 @@ rtl/spb_fb_unit.sv
 dv/checkers/spb_ecn_checker.sv
 dv/checkers/spb_ecn_sorter_checker.sv
 dv/checkers/spb_fb_unit_checker.sv
+dv/checkers/spb_fb_rows_checker.sv
 dv/checkers/spb_fb_store_checker.sv
 dv/checkers/spb_fb_out_checker.sv
 dv/checkers/spb_ecn_bind.sv
