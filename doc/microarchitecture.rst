@@ -131,9 +131,9 @@ miss the requirement.
 =====================================  ==========
 Measure                                Cycles
 =====================================  ==========
-Layer latency, average                 131.0
-Layer latency, maximum                 154
-Codeword interval, average             3,006
+Layer latency, average                 132.1
+Layer latency, maximum                 155
+Codeword interval, average             3,007
 =====================================  ==========
 
 For lanes 0 and 7 the average time from issue to the last C2V message is about 108
