@@ -146,9 +146,9 @@ decoding at once, every frame running all ten iterations.
 =====================================  ==========
 Measure                                Cycles
 =====================================  ==========
-Layer latency, average                 128.8
-Layer latency, maximum                 153
-Codeword interval, average             2,984
+Layer latency, average                 132.1
+Layer latency, maximum                 155
+Codeword interval, average             3,007
 =====================================  ==========
 
 For lanes 0 and 7 the average time from issue to the last C2V message is about 108
@@ -222,6 +222,60 @@ Each check engine holds two sorter contexts that take alternate steps, so an eng
 accepts a step every n_m cycles for any budget up to 2.n_m. A VN engine takes two
 candidates per cycle and completes a step within n_m cycles.
 
+2.6 Forward-backward unit
+-------------------------
+
+The FB unit of a lane (``spb_fb_unit``) holds up to eight rows and 32 edge tags in
+flight. Its row records (``spb_fb_rows``) keep the degree, settings, schedule position
+and done marks of each row in arrival order. The step scheduler (``spb_fb_pick``) runs
+the steps of Decoding Algorithm, Section 5.3, on six check engines in the order of the
+constant schedule table (``spb_fb_sched_rom``). It picks at most one step per cycle, the
+oldest ready row first, and a row never issues to an engine before every older row has
+issued all its steps there. The output stage (``spb_fb_out``) returns the outputs of the
+oldest row in edge order, and the row retires with the read of its last output.
+
+Every message of a row in flight is held in the message store (``spb_fb_store``) at
+word {row, index} of the bank of its kind. Each bank is an ``spb_ram_1r1w`` of 128 words
+of 487 bits. The store is split into banks because each of them needs its own port in
+the same cycle, as listed below.
+
+=========  ===================================  ==============================
+Bank       Written by                           Read by
+=========  ===================================  ==============================
+U, copy A  Row input                            A operand
+U, copy B  Row input                            B operand, output of degree 2
+F          Results F_1 to F_(dc-3)              A operand
+B          Results B_2 to B_(dc-2)              B operand
+V          Results V_k, F_(dc-2), B_1           Output
+=========  ===================================  ==============================
+
+F_(dc-2) and B_1 are written to the V bank as V_(dc-1) and V_0, because only the output
+reads them. A row of degree 2 has no steps, and its outputs are read from the B copy of
+U in cycles when no B operand is read.
+
+A step passes the stages below. None of them stalls, so a step is picked only when its
+engine reports that a step presented three cycles later will be taken
+(``in_ready_ahead``) and no other step is on its way to that engine. The check engines
+load their sorter contexts straight from the operand stage and hold no input register
+of their own.
+
+=====  ================  ===========================================================
+Cycle  Stage             Action
+=====  ================  ===========================================================
+t      Pick              Oldest ready row with a free engine
+t+1    Selection         Operand addresses to the U, F and B banks
+t+2    Read              Read data from the banks
+t+3    Operand           Read data registered, sorter context loaded
+=====  ================  ===========================================================
+
+Results are taken one per cycle, lowest engine first, registered and written to the
+store in the next cycle. The done mark of a message is set when the result is taken,
+a cycle before the write, and an operand read, made a cycle after the pick, always
+follows the write. An output is read when its done mark is set, its word is not being
+written in the same cycle and the two-entry output queue has room for the data one
+cycle later. The edge tags are held
+in arrival order in an ``spb_ram_1r1w`` of 32 words.
+
 3. Profile Manager
 ==================
 
@@ -276,6 +330,7 @@ Decision queues        8 lanes x 32 messages x 487 bits, 1R1W      8 x 8 x faker
 DMA LLR read buffer    128 beats x 129 bits, 1R1W                  3 x fakeregfile_128x64
 DMA HARQ read buffer   64 beats x 129 bits, 1R1W                   3 x fakeregfile_64x64
 DMA write buffer       34 beats x 128 bits, 1R1W                   2 x fakeregfile_64x64
+FB message stores      8 lanes x 5 banks x 128 words x 487 bits    320 x fakeregfile_128x64
 =====================  ==========================================  ===========================
 
 The banks have these reasons. Every lane hands in a decision in the same cycle, so the
