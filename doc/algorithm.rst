@@ -260,3 +260,145 @@ K to K + P(RV) - 1, in codeword order. Rate recovery places the received LLRs at
 codeword positions and sets the punctured positions to 0. A new-data job replaces the
 HARQ buffer with this stream. A retransmission adds it to the buffer with saturation
 (Section 2.1). The symbol former reads the combined buffer.
+
+10. Accuracy
+============
+
+The fixed-point model is measured against floating-point q-ary belief propagation (BP)
+on the test code (GF(64), N = 256, rate 1/2, n_m = 16, B = 32, 10 iterations) with BPSK
+over AWGN. Both decoders see the same noisy frames. BP takes the natural-log LLRs
+2y/sigma^2, follows the layered order of Section 7 with the same iteration limit and
+stops at the first iteration whose hard decision satisfies every row. The model takes
+round(8 x LLR) clipped to -127 to 127 and the test code's offset of 6. A frame error is
+any wrong codeword symbol.
+
+Each decoder's crossing of a frame error rate (FER) of 10^-2 is found by linear
+interpolation of log FER between the two Eb/N0 points around it. The model must cross
+at most 0.4 dB after BP, measured over 5,000 frames per point. `make accuracy` fails when
+the gap exceeds 0.4 dB or when either curve does not cross within its points.
+
+10.1 Seeds
+----------
+
+The noise of every chunk of 250 frames is drawn from the seed family, the Eb/N0 point and
+the chunk number. The LLR scale of 8 and the offset of 6 were chosen on seed family 1.
+`make accuracy` uses seed family 2, which played no part in that choice, and the scale
+and offset were not changed after it ran.
+
+10.2 Confidence intervals
+-------------------------
+
+Every FER is given with its 95% Wilson score interval. The lower and upper bounds of all
+points are interpolated in the same way as the FER, which gives an interval on each
+crossing. The gap interval pairs the early end of one crossing with the late end of the
+other, so it is wider than a joint 95% interval. The pass or fail decision uses the gap
+itself, and the interval is printed beside it.
+
+10.3 Results
+------------
+
+The table below gives the crossings of both seed families over 5,000 frames per point,
+with their intervals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed family
+     - BP crossing (dB)
+     - Model crossing (dB)
+     - Gap (dB)
+   * - 1 (scale and offset chosen)
+     - 1.535 (1.503 to 1.577)
+     - 1.882 (1.850 to 1.925)
+     - 0.347 (0.273 to 0.422)
+   * - 2 (confirmation)
+     - 1.528 (1.491 to 1.575)
+     - 1.878 (1.842 to 1.926)
+     - 0.350 (0.268 to 0.435)
+
+Both gaps meet the 0.4 dB target. The upper ends of both gap intervals lie above
+0.4 dB, so 5,000 frames per point do not show the target met with 95% confidence.
+
+10.4 Weight-4 columns
+---------------------
+
+The edge-limit profile gf64_n682_w4full (GF(64), N = 682, every column of weight 4,
+every row of weight 8, n_m = 32, B = 64, offset 2) decodes far worse than BP. Its frames
+are random codewords drawn from the null space of H, because the profile is not
+encodable. The table below gives the frame errors of both decoders on the same 100
+frames per point (seed family 2, LLR scale 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - BP errors
+     - Model errors
+   * - 2.5
+     - 41
+     - 100
+   * - 3.0
+     - 0
+     - 81
+   * - 3.5
+     - 0
+     - 3
+
+The model's waterfall lies roughly 0.6 to 0.8 dB after that of BP. With 100 frames per
+point this is a rough figure.
+
+The next table gives the frame errors at 3.0 dB of the model at other LLR scales and
+offsets (`accuracy.py --sweep`, the same 100 frames) and of a floating-point layered
+min-sum decoder with full 64-entry messages (`bp_ref.py --minsum`, 100 other frames of
+seed family 2). BP has no errors on either set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder
+     - LLR scale
+     - Offset
+     - Errors in 100
+   * - Model
+     - 8
+     - 0 / 2 / 6
+     - 46 / 81 / 100
+   * - Model
+     - 4
+     - 0
+     - 51
+   * - Model
+     - 2
+     - 0 / 2 / 6
+     - 54 / 100 / 100
+   * - Model
+     - 1
+     - 0
+     - 81
+   * - Min-sum, check outputs unscaled
+     - float
+     - none
+     - 100
+   * - Min-sum, check outputs x 0.6
+     - float
+     - none
+     - 6
+
+The loss comes from the max-log approximation of Section III of the low-memory EMS paper.
+It is not a fault of the model, of the RTL (which matches the model bit for bit) or of
+the code:
+
+* A floating-point layered min-sum decoder with full q-entry messages, no truncation and
+  no quantization (`bp_ref.py --minsum 1`) fails more frames than the model. Scaling its
+  check outputs by 0.6 recovers most of the loss.
+* The code has no 4-cycles (no two rows share more than one column), and BP decodes it.
+* LLR scales of 1, 2 and 4, which saturate far fewer costs, decode no better than 8, so
+  cost saturation is not the cause.
+* A larger offset decodes worse. The offset raises only the compensation value, which
+  makes a message more confident, while max-log overestimates the listed costs as well.
+
+A weight-4 column adds three check messages to its channel message, against one for the
+weight-2 columns of the test code, so the overestimation grows with the column weight.
+The offset of this profile was not tuned. The decoding arithmetic has no correction of
+listed costs, and adding one would change Sections 4 and 5 in both the model and the
+RTL.

@@ -39,7 +39,12 @@ TARGET_FER = 1e-2
 GAP_LIMIT = 0.4
 MAX_JOBS = 6
 CHUNK = 250
-SEED = 1
+WILSON_Z = 1.959964
+
+# The LLR scale and offset were chosen on seed family 1, so the full run
+# confirms them on another family.
+SEED = 2
+TUNING_SEED = 1
 
 # Model LLR = round(SCALE x natural-log LLR), clipped to -127..127
 SCALE = 8.0
@@ -108,8 +113,7 @@ def run_chunk(prof_path, ebn0, chunk, frames, seed, configs):
     prof = decoder.prof
     rng = np.random.default_rng(np.random.SeedSequence([seed, int(round((ebn0 + 100.0) * 1000.0)), chunk]))
 
-    info = rng.integers(0, prof["q"], size=(frames, prof["k"]))
-    word = spb_code.encode(prof, info)
+    word = bp_ref.codewords(prof, rng, frames)
     bits = spb_code.bits_from_symbols(word, prof["m"])
     sigma = bp_ref.sigma_for(prof, ebn0)
     received = (1.0 - 2.0 * bits) + sigma * rng.standard_normal(bits.shape)
@@ -125,7 +129,7 @@ def run_chunk(prof_path, ebn0, chunk, frames, seed, configs):
     return ebn0, frames, out
 
 
-def simulate(points, frames, configs, jobs, seed):
+def simulate(points, frames, configs, jobs, seed, profile=PROFILE):
     """Totals per point and decoder: [frames, errors, undetected, iterations]."""
     tasks = []
     for ebn0 in points:
@@ -136,10 +140,13 @@ def simulate(points, frames, configs, jobs, seed):
 
     totals = {}
     with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_chunk, str(PROFILE), ebn0, chunk, count, seed, configs)
+        futures = [pool.submit(run_chunk, str(profile), ebn0, chunk, count, seed, configs)
                    for ebn0, chunk, count in tasks]
-        for future in concurrent.futures.as_completed(futures):
+        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
             ebn0, count, out = future.result()
+            counts = " ".join(f"{key if key == 'bp' else 'model'} {value[0]}" for key, value in out.items())
+            print(f"# chunk {done}/{len(futures)} at {ebn0:.2f} dB, {count} frames: {counts}",
+                  file=sys.stderr, flush=True)
             for key, (errors, undetected, iterations) in out.items():
                 total = totals.setdefault((ebn0, key), [0, 0, 0, 0])
                 total[0] += count
@@ -152,12 +159,20 @@ def simulate(points, frames, configs, jobs, seed):
 # -----------------------------------------------------------------------------
 # Curves
 # -----------------------------------------------------------------------------
-def crossing(points, errors, frames):
+def wilson(errors, frames):
+    """95% Wilson score interval of a frame error rate."""
+    z = WILSON_Z
+    fer = errors / frames
+    centre = (fer + z * z / (2 * frames)) / (1 + z * z / frames)
+    half = z / (1 + z * z / frames) * math.sqrt(fer * (1 - fer) / frames + z * z / (4 * frames * frames))
+    return (0.0 if errors == 0 else max(0.0, centre - half)), min(1.0, centre + half)
+
+
+def crossing_of(points, fer, frames):
     """Eb/N0 where the FER first falls to TARGET_FER, by linear interpolation
     of log(FER) between the two points around it. Returns (value, floored,
-    reason): a point with no errors counts as half an error (floored), and
+    reason): a point with a zero FER counts as half an error (floored), and
     value is None when the points do not bracket the target."""
-    fer = [count / frames for count in errors]
     if fer[0] <= TARGET_FER:
         return None, False, f"FER {fer[0]:.2e} at {points[0]} dB is already at or below the target"
     for index in range(1, len(points)):
@@ -173,13 +188,27 @@ def crossing(points, errors, frames):
     return None, False, f"FER {fer[-1]:.2e} at {points[-1]} dB is still above the target"
 
 
+def crossing(points, errors, frames):
+    return crossing_of(points, [count / frames for count in errors], frames)
+
+
+def crossing_interval(points, errors, frames):
+    """Crossings of the lower and upper Wilson bounds of every point. The
+    upper bound curve crosses later. None where a bound curve does not
+    bracket the target."""
+    bounds = [wilson(count, frames) for count in errors]
+    early = crossing_of(points, [low for low, _ in bounds], frames)[0]
+    late = crossing_of(points, [high for _, high in bounds], frames)[0]
+    return early, late
+
+
 def jobs_for(requested):
     return max(1, min(requested, MAX_JOBS, os.cpu_count() or 1))
 
 
-def header(prof, scale_text, offset_text, frames, jobs):
+def header(prof, scale_text, offset_text, frames, jobs, seed):
     print(f"# {prof['name']}: GF({prof['q']}), N {prof['n']}, K {prof['k']}, n_m {prof['nm']}, "
-          f"budget {prof['budget']}, {prof['iters']} iterations, BPSK over AWGN, seed {SEED}")
+          f"budget {prof['budget']}, {prof['iters']} iterations, BPSK over AWGN, seed family {seed}")
     print(f"# BP gets LLR 2y/sigma^2. The model gets round({scale_text} x LLR) clipped to -127..127, "
           f"offset {offset_text}.")
     print(f"# {frames} frames per point on {jobs} processes, the same noise for every decoder. "
@@ -194,26 +223,32 @@ def full_run(args, prof):
     offset = prof["offset"] if args.offset is None else args.offset
     points = sorted(args.points or FULL_POINTS)
     jobs = jobs_for(args.jobs)
-    header(prof, f"{scale:g}", f"{offset}{'' if args.offset is not None else ' (profile)'}", args.frames, jobs)
+    header(prof, f"{scale:g}", f"{offset}{'' if args.offset is not None else ' (profile)'}", args.frames, jobs, args.seed)
 
     start = time.monotonic()
-    totals = simulate(points, args.frames, [(scale, offset)], jobs, SEED)
+    totals = simulate(points, args.frames, [(scale, offset)], jobs, args.seed, args.profile)
     elapsed = time.monotonic() - start
 
-    print(f"  {'ebn0':>5} {'frames':>6} {'bp_err':>6} {'bp_fer':>9} {'bp_it':>5} {'bp_und':>6} "
-          f"{'mod_err':>7} {'mod_fer':>9} {'mod_it':>6} {'mod_und':>7}")
+    if Path(args.profile).resolve() == PROFILE:
+        print(f"# LLR scale and offset were chosen on seed family {TUNING_SEED}. This run uses seed family {args.seed}.")
+    print("# FER intervals are 95% Wilson intervals.")
+    print(f"  {'ebn0':>5} {'frames':>6} {'bp_err':>6} {'bp_fer':>9} {'bp_fer_95%':>18} {'bp_it':>5} {'bp_und':>6} "
+          f"{'mod_err':>7} {'mod_fer':>9} {'mod_fer_95%':>18} {'mod_it':>6} {'mod_und':>7}")
     curves = {"bp": [], "model": []}
     for ebn0 in points:
-        frames, errors, undetected, iterations = totals[ebn0, "bp"]
-        curves["bp"].append(errors)
-        text = f"{errors:6d} {errors / frames:9.2e} {iterations / frames:5.2f} {undetected:6d}"
-        frames, errors, undetected, iterations = totals[ebn0, (scale, offset)]
-        curves["model"].append(errors)
-        text += f" {errors:7d} {errors / frames:9.2e} {iterations / frames:6.2f} {undetected:7d}"
-        print(f"  {ebn0:5.2f} {frames:6d} {text}")
+        text = ""
+        for name, key, width in (("bp", "bp", 6), ("model", (scale, offset), 7)):
+            frames, errors, undetected, iterations = totals[ebn0, key]
+            curves[name].append(errors)
+            low, high = wilson(errors, frames)
+            text += (f" {errors:{width}d} {errors / frames:9.2e} {low:9.2e}..{high:8.2e} "
+                     f"{iterations / frames:{width - 1}.2f} {undetected:{width}d}")
+        print(f"  {ebn0:5.2f} {frames:6d}{text}")
 
     bp_point, bp_floored, bp_reason = crossing(points, curves["bp"], args.frames)
     model_point, model_floored, model_reason = crossing(points, curves["model"], args.frames)
+    bp_early, bp_late = crossing_interval(points, curves["bp"], args.frames)
+    model_early, model_late = crossing_interval(points, curves["model"], args.frames)
     print(f"# elapsed {elapsed:.1f} s")
 
     problems = []
@@ -230,13 +265,26 @@ def full_run(args, prof):
             print(f"FAIL accuracy: {problem}")
         return 1
 
+    def span(low, high):
+        return f"{'-' if low is None else f'{low:.3f}'} to {'-' if high is None else f'{high:.3f}'}"
+
     gap = model_point - bp_point
-    print(f"# FER {TARGET_FER:g}: BP at {bp_point:.3f} dB, model at {model_point:.3f} dB, "
-          f"gap {gap:.3f} dB, limit {GAP_LIMIT} dB")
+    gap_low = model_early - bp_late if model_early is not None and bp_late is not None else None
+    gap_high = model_late - bp_early if model_late is not None and bp_early is not None else None
+    print(f"# Crossings of FER {TARGET_FER:g}, with the crossings of the lower and upper FER bounds:")
+    print(f"#   BP     {bp_point:.3f} dB ({span(bp_early, bp_late)} dB)")
+    print(f"#   model  {model_point:.3f} dB ({span(model_early, model_late)} dB)")
+    print(f"#   gap    {gap:.3f} dB ({span(gap_low, gap_high)} dB), limit {GAP_LIMIT} dB")
+    print("# The gap interval pairs the early end of one crossing with the late end of the other, so it is "
+          "wider than a joint 95% interval.")
+    if gap_high is None or gap_high > GAP_LIMIT:
+        print(f"# The upper end of the gap interval is not below {GAP_LIMIT} dB.")
     if gap > GAP_LIMIT:
-        print(f"FAIL accuracy: gap {gap:.3f} dB exceeds {GAP_LIMIT} dB")
+        print(f"FAIL accuracy: gap {gap:.3f} dB ({span(gap_low, gap_high)} dB) exceeds {GAP_LIMIT} dB, "
+              f"seed family {args.seed}")
         return 1
-    print(f"PASS accuracy: gap {gap:.3f} dB at FER {TARGET_FER:g} (limit {GAP_LIMIT} dB)")
+    print(f"PASS accuracy: gap {gap:.3f} dB ({span(gap_low, gap_high)} dB) at FER {TARGET_FER:g} "
+          f"(limit {GAP_LIMIT} dB), seed family {args.seed}")
     return 0
 
 
@@ -249,7 +297,7 @@ def quick_run(args, prof):
     frames = args.frames if args.frames_given else QUICK_FRAMES
     low, high = QUICK_BP_POINT, round(QUICK_BP_POINT + GAP_LIMIT, 3)
     jobs = jobs_for(args.jobs)
-    header(prof, f"{scale:g}", f"{offset}", frames, jobs)
+    header(prof, f"{scale:g}", f"{offset}", frames, jobs, args.seed)
     print(f"# Quick check on {frames} frames, which cannot resolve a {GAP_LIMIT} dB gap. BP crosses FER "
           f"{TARGET_FER:g} near {low} dB (full run).")
     print(f"# Pass: the model has at most {QUICK_ERRORS} errors at {high} dB and BP at most {QUICK_ERRORS} "
@@ -257,7 +305,7 @@ def quick_run(args, prof):
     print("# This catches a gap of roughly 0.6 dB or more, not one just over the limit; the full run decides.")
 
     start = time.monotonic()
-    totals = simulate([low, high], frames, [(scale, offset)], jobs, SEED)
+    totals = simulate([low, high], frames, [(scale, offset)], jobs, args.seed)
     elapsed = time.monotonic() - start
 
     print(f"  {'ebn0':>5} {'frames':>6} {'bp_err':>6} {'bp_fer':>9} {'mod_err':>7} {'mod_fer':>9}")
@@ -293,10 +341,10 @@ def sweep_run(args, prof):
     frames = args.frames if args.frames_given else SWEEP_FRAMES
     jobs = jobs_for(args.jobs)
     configs = [(scale, offset) for scale in scales for offset in offsets]
-    header(prof, "scale", "swept", frames, jobs)
+    header(prof, "scale", "swept", frames, jobs, args.seed)
 
     start = time.monotonic()
-    totals = simulate(points, frames, configs, jobs, SEED)
+    totals = simulate(points, frames, configs, jobs, args.seed, args.profile)
     elapsed = time.monotonic() - start
 
     def errors_of(key):
@@ -344,15 +392,20 @@ def main(argv=None):
     mode = parser.add_mutually_exclusive_group()
     mode.add_argument("--quick", action="store_true", help="two points, 300 frames, coarse bound")
     mode.add_argument("--sweep", action="store_true", help="model FER over LLR scales and offsets")
+    parser.add_argument("--profile", type=Path, default=PROFILE, help="profile of the full run and sweep (default: the test code)")
     parser.add_argument("--frames", type=int, default=None, help="frames per point (full run 5000)")
     parser.add_argument("--points", type=float, nargs="+", default=None, help="Eb/N0 points in dB")
     parser.add_argument("--scale", type=float, default=SCALE, help=f"model LLR units per nat (default {SCALE:g})")
     parser.add_argument("--offset", type=int, default=None, help="compensation offset (default: the profile's)")
     parser.add_argument("--scales", type=float, nargs="+", default=None, help="sweep scales")
     parser.add_argument("--offsets", type=int, nargs="+", default=None, help="sweep offsets")
+    parser.add_argument("--seed", type=int, default=None,
+                        help=f"seed family of the noise (full run {SEED}, quick and sweep {TUNING_SEED})")
     parser.add_argument("--jobs", type=int, default=None, help="processes (at most 6; quick default 4)")
     args = parser.parse_args(argv)
     args.frames_given = args.frames is not None
+    if args.seed is None:
+        args.seed = TUNING_SEED if args.quick or args.sweep else SEED
     if args.frames is None:
         args.frames = 5000
     if args.jobs is None:
@@ -368,7 +421,9 @@ def main(argv=None):
             return 1
 
     try:
-        prof = spb_code.read_prof(PROFILE)
+        if args.quick:
+            args.profile = PROFILE
+        prof = spb_code.read_prof(args.profile)
         build_cli()
         if args.quick:
             return quick_run(args, prof)

@@ -186,6 +186,81 @@ class Decoder:
         return decisions, converged, used_iters
 
 
+class MinSumDecoder(Decoder):
+    """Layered q-ary min-sum (max-log BP) on full messages, with check
+    outputs scaled by alpha. Costs are negative log probabilities relative
+    to the most likely symbol. Nothing is truncated or quantized, so it
+    separates the max-log loss from the losses of the fixed-point model."""
+
+    def __init__(self, prof, alpha=1.0):
+        super().__init__(prof)
+        self.alpha = alpha
+        self.xor = np.bitwise_xor.outer(np.arange(self.q), np.arange(self.q))
+
+    def combine(self, a, b):
+        """min over x of a[x] + b[x ^ z], for every z."""
+        return (a[..., :, None] + b[..., self.xor]).min(axis=-2)
+
+    def check_costs(self, costs, used):
+        """Forward-backward min-sum over a full row x degree grid."""
+        if not used.all():
+            raise ValueError("min-sum decoder needs rows of equal degree within a layer")
+        degree = costs.shape[2]
+        forward = [costs[:, :, 0]]
+        for slot in range(1, degree - 1):
+            forward.append(self.combine(forward[-1], costs[:, :, slot]))
+        backward = [None] * degree
+        backward[degree - 1] = costs[:, :, degree - 1]
+        for slot in range(degree - 2, 0, -1):
+            backward[slot] = self.combine(costs[:, :, slot], backward[slot + 1])
+        out = np.empty_like(costs)
+        out[:, :, 0] = backward[1]
+        out[:, :, degree - 1] = forward[degree - 2]
+        for slot in range(1, degree - 1):
+            out[:, :, slot] = self.combine(forward[slot - 1], backward[slot + 1])
+        return out
+
+    def decode(self, llr, iters):
+        cost = np.asarray(llr, dtype=np.float64).reshape(-1, self.n, self.m) @ self.bits.T
+        app = cost - cost.min(axis=-1, keepdims=True)
+        frames = app.shape[0]
+        c2v = np.zeros((frames, len(self.cols), self.q))
+        decisions = np.argmin(app, axis=-1)
+        converged = np.zeros(frames, dtype=bool)
+        used_iters = np.full(frames, iters)
+        active = np.arange(frames)
+
+        for iteration in range(1, iters + 1):
+            a_app = app[active]
+            a_c2v = c2v[active]
+            for layer in self.layers:
+                edges, variables, used = layer["edges"], layer["vars"], layer["used"]
+                extrinsic = a_app[:, variables, :] - a_c2v[:, edges, :]
+                extrinsic -= extrinsic.min(axis=-1, keepdims=True)
+
+                slot = np.arange(len(edges))[:, None]
+                grid = extrinsic[:, slot, layer["div"]].reshape((len(active),) + used.shape + (self.q,))
+                out = self.check_costs(grid, used).reshape(len(active), len(edges), self.q)
+                out = out[:, slot, layer["mul"]]
+                out = self.alpha * (out - out.min(axis=-1, keepdims=True))
+
+                a_c2v[:, edges, :] = out
+                total = extrinsic + out
+                a_app[:, variables, :] = total - total.min(axis=-1, keepdims=True)
+
+            app[active] = a_app
+            c2v[active] = a_c2v
+            hard = np.argmin(a_app, axis=-1)
+            decisions[active] = hard
+            done = self.hard_syndrome_zero(hard)
+            converged[active[done]] = True
+            used_iters[active[done]] = iteration
+            active = active[~done]
+            if active.size == 0:
+                break
+        return decisions, converged, used_iters
+
+
 # -----------------------------------------------------------------------------
 # AWGN simulation
 # -----------------------------------------------------------------------------
@@ -201,16 +276,29 @@ def chunk_seed(seed, ebn0, chunk):
 _DECODERS = {}
 
 
-def run_chunk(prof_path, ebn0, frames, iters, seed, chunk):
-    if prof_path not in _DECODERS:
-        _DECODERS[prof_path] = Decoder(spb_code.read_prof(prof_path))
-    decoder = _DECODERS[prof_path]
+def codewords(prof, rng, frames):
+    """Random codewords: encoded when the profile is encodable, otherwise
+    drawn from the null space of H."""
+    if prof["encodable"]:
+        return spb_code.encode(prof, rng.integers(0, prof["q"], size=(frames, prof["k"])))
+    basis = spb_code.null_space(prof)
+    field = spb_code.gf(prof)
+    weights = field(rng.integers(0, prof["q"], size=(frames, basis.shape[0])))
+    return np.array(weights @ basis, dtype=np.int64)
+
+
+def run_chunk(prof_path, ebn0, frames, iters, seed, chunk, alpha=None):
+    key = (prof_path, alpha)
+    if key not in _DECODERS:
+        prof = spb_code.read_prof(prof_path)
+        _DECODERS[key] = Decoder(prof) if alpha is None else MinSumDecoder(prof, alpha)
+    decoder = _DECODERS[key]
     prof = decoder.prof
     rng = np.random.default_rng(chunk_seed(seed, ebn0, chunk))
     kcols, m = prof["k"], prof["m"]
 
-    info = rng.integers(0, prof["q"], size=(frames, kcols))
-    word = spb_code.encode(prof, info)
+    word = codewords(prof, rng, frames)
+    info = word[:, :kcols]
     bits = spb_code.bits_from_symbols(word, m)
     sigma = sigma_for(prof, ebn0)
     received = (1.0 - 2.0 * bits) + sigma * rng.standard_normal(bits.shape)
@@ -235,7 +323,7 @@ def chunk_frames(prof):
     return int(max(16, min(500, CHUNK_BYTES // per_frame)))
 
 
-def simulate(prof_path, points, frames, iters, seed, jobs):
+def simulate(prof_path, points, frames, iters, seed, jobs, alpha=None):
     """Run every Eb/N0 point; chunks of every point share one process pool."""
     prof = spb_code.read_prof(prof_path)
     size = chunk_frames(prof)
@@ -248,7 +336,7 @@ def simulate(prof_path, points, frames, iters, seed, jobs):
     totals = {ebn0: None for ebn0 in points}
     finish = {}
     with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_chunk, str(prof_path), ebn0, count, iters, seed, chunk): ebn0
+        futures = {pool.submit(run_chunk, str(prof_path), ebn0, count, iters, seed, chunk, alpha): ebn0
                    for ebn0, chunk, count in tasks}
         for future in concurrent.futures.as_completed(futures):
             ebn0 = futures[future]
@@ -270,15 +358,19 @@ def main(argv=None):
     parser.add_argument("--iters", type=int, default=None, help="default: the profile's limit")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--minsum", type=float, default=None, metavar="ALPHA",
+                        help="decode with full-message min-sum, check outputs scaled by ALPHA")
     args = parser.parse_args(argv)
 
     prof = spb_code.read_prof(args.prof)
     iters = args.iters if args.iters is not None else prof["iters"]
     jobs = max(1, min(args.jobs, os.cpu_count() or 1))
-    totals, finish, elapsed = simulate(args.prof, args.ebn0, args.frames, iters, args.seed, jobs)
+    totals, finish, elapsed = simulate(args.prof, args.ebn0, args.frames, iters, args.seed, jobs,
+                                      args.minsum)
 
+    decoder = "BP" if args.minsum is None else f"min-sum, check outputs x {args.minsum:g}"
     print(f"# {prof['name']}: GF({prof['q']}), N {prof['n']}, M {prof['mrows']}, "
-          f"{iters} iterations, layered, seed {args.seed}, {jobs} jobs")
+          f"{iters} iterations, layered {decoder}, seed {args.seed}, {jobs} jobs")
     print("# undet: wrong frames that converged; seconds: wall time until the point finished")
     print(f"# {'ebn0':>6} {'frames':>7} {'errors':>7} {'fer':>10} {'ber':>10} "
           f"{'iters':>6} {'undet':>5} {'seconds':>8}")
