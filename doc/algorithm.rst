@@ -280,8 +280,8 @@ the gap exceeds 0.4 dB or when either curve does not cross within its points.
 10.1 Seeds
 ----------
 
-The noise of every chunk of 250 frames is drawn from the seed family, the Eb/N0 point and
-the chunk number. The LLR scale of 8 and the offset of 6 were chosen on seed family 1.
+The codewords and noise of every chunk of 250 frames are drawn from the seed family, the
+Eb/N0 point and the chunk number. The points are 0.2 dB apart. The LLR scale of 8 and the offset of 6 were chosen on seed family 1.
 `make accuracy` uses seed family 2, which played no part in that choice, and the scale
 and offset were not changed after it ran.
 
