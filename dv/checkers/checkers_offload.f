@@ -1,12 +1,4 @@
-dv/checkers/spb_check_pkg.sv
-dv/checkers/spb_regs_checker.sv
-dv/checkers/spb_regs_bind.sv
-dv/checkers/spb_profile_mgr_checker.sv
-dv/checkers/spb_profile_mgr_bind.sv
-dv/checkers/spb_profile_mgr_ref_checker.sv
-dv/checkers/spb_profile_mgr_ref_bind.sv
-dv/checkers/spb_prof_validate_checker.sv
-dv/checkers/spb_prof_validate_bind.sv
+-f dv/checkers/checkers_common.f
 dv/checkers/spb_dma_fifo_checker.sv
 dv/checkers/spb_dma_checker.sv
 dv/checkers/spb_dma_bind.sv
@@ -14,34 +6,8 @@ dv/checkers/spb_ring_cq_checker.sv
 dv/checkers/spb_ring_fe_bind.sv
 dv/checkers/spb_ring_cq_order_checker.sv
 dv/checkers/spb_ring_cq_order_bind.sv
-dv/checkers/spb_harq_ctl_checker.sv
-dv/checkers/spb_harq_ctl_bind.sv
-dv/checkers/spb_rate_rec_checker.sv
-dv/checkers/spb_rate_rec_bind.sv
 dv/checkers/spb_offload_io_checker.sv
 dv/checkers/spb_offload_io_bind.sv
-dv/checkers/spb_gf_tables_checker.sv
-dv/checkers/spb_gf_tables_bind.sv
-dv/checkers/spb_gf_perm_checker.sv
-dv/checkers/spb_gf_perm_bind.sv
-dv/checkers/spb_sym_former_checker.sv
-dv/checkers/spb_former_lane_checker.sv
-dv/checkers/spb_sym_former_bind.sv
-dv/checkers/spb_vn_checker.sv
-dv/checkers/spb_vn_engine_bind.sv
-dv/checkers/spb_ecn_sorter_checker.sv
-dv/checkers/spb_ecn_checker.sv
-dv/checkers/spb_ecn_bind.sv
-dv/checkers/spb_ecn_sorter_out_checker.sv
-dv/checkers/spb_ecn_sorter_out_bind.sv
-dv/checkers/spb_syndrome_checker.sv
-dv/checkers/spb_syndrome_bind.sv
-dv/checkers/spb_msg_mem_checker.sv
-dv/checkers/spb_msg_mem_bind.sv
-dv/checkers/spb_edge_fetch_checker.sv
-dv/checkers/spb_edge_fetch_bind.sv
-dv/checkers/spb_layer_sched_checker.sv
-dv/checkers/spb_layer_sched_bind.sv
 dv/checkers/spb_encoder_checker.sv
 dv/checkers/spb_encoder_bind.sv
 dv/checkers/spb_job_router_checker.sv

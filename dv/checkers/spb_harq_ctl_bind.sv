@@ -11,5 +11,6 @@ bind spb_harq_ctl spb_harq_ctl_checker u_harq_ctl_checker (
   .wb_proc    (wb_proc),
   .rel_valid  (rel_valid),
   .rel_proc   (rel_proc),
+  .rel_ok     (rel_ok),
   .lock_q     (lock_q)
 );

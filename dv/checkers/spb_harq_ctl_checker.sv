@@ -13,6 +13,7 @@ module spb_harq_ctl_checker
   input  logic [HARQ_W-1:0]   wb_proc,
   input  logic                rel_valid,
   input  logic [HARQ_W-1:0]   rel_proc,
+  input  logic                rel_ok,
   input  logic [NUM_HARQ-1:0] lock_q
 );
 
@@ -45,6 +46,22 @@ module spb_harq_ctl_checker
   a_reset_free: assert property (@(posedge clk)
     !rst_n && reset_held_q |-> locked == '0);
 
+  // Write-back begun per process, from the ports
+  logic [NUM_HARQ-1:0] wb_begun_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_begun_q <= '0;
+    end else begin
+      if (rel_valid) begin
+        wb_begun_q[rel_proc] <= 1'b0;
+      end
+      if (wb_begin) begin
+        wb_begun_q[wb_proc] <= 1'b1;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
@@ -53,5 +70,8 @@ module spb_harq_ctl_checker
 
   c_write_back: cover property (@(posedge clk) disable iff (!rst_n)
     wb_begin);
+
+  c_write_back_abandoned: cover property (@(posedge clk) disable iff (!rst_n)
+    rel_valid && !rel_ok && wb_begun_q[rel_proc]);
 
 endmodule

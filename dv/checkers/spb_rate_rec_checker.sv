@@ -41,6 +41,7 @@ module spb_rate_rec_checker
   // ---------------------------------------------------------------------------
   int llr_jobs [$];
   int wb_jobs [$];
+  bit wb_combine [$];
   int llr_beat_q;
   int wb_beat_q;
   int llr_expect;
@@ -56,6 +57,7 @@ module spb_rate_rec_checker
     if (!rst_n) begin
       llr_jobs.delete();
       wb_jobs.delete();
+      wb_combine.delete();
       llr_beat_q   <= 0;
       wb_beat_q    <= 0;
       finished_q   <= 0;
@@ -72,11 +74,13 @@ module spb_rate_rec_checker
         wb_beat_q <= wb_last ? 0 : wb_beat_q + 1;
         if (wb_last) begin
           void'(wb_jobs.pop_front());
+          void'(wb_combine.pop_front());
         end
       end
       if (job_valid && job_ready) begin
         llr_jobs.push_back(beats_of(job_n, job_m));
         wb_jobs.push_back(beats_of(job_n, job_m));
+        wb_combine.push_back(!job_new_data && !job_erase);
       end
       if (done_valid && done_ready) begin
         reported_q <= reported_q + 1;
@@ -87,6 +91,22 @@ module spb_rate_rec_checker
   always_comb begin
     llr_expect = llr_jobs.size() != 0 ? llr_jobs[0] : -1;
     wb_expect  = wb_jobs.size() != 0 ? wb_jobs[0] : -1;
+  end
+
+  // A combined LLR at the limit of -127 to 127
+  function automatic bit at_limit(logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] beat);
+    for (int j = 0; j < LLRS_PER_BEAT; j++) begin
+      if (beat[j] == 8'h7F || beat[j] == 8'h81) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic wb_combining;
+
+  always_comb begin
+    wb_combining = wb_combine.size() != 0 && wb_combine[0];
   end
 
   function automatic bit in_range(logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] beat);
@@ -174,5 +194,12 @@ module spb_rate_rec_checker
 
   c_length_error: cover property (@(posedge clk) disable iff (!rst_n)
     done_valid && done_ready && done_length_error);
+
+  // Corner cases
+  c_max_punct_erased: cover property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_ready && (job_new_data || job_erase) && job_punct == job_n - job_k - 1'b1);
+
+  c_combine_at_limit: cover property (@(posedge clk) disable iff (!rst_n)
+    wb_valid && wb_ready && wb_combining && at_limit(wb_data));
 
 endmodule
