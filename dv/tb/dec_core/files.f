@@ -19,7 +19,7 @@ rtl/spb_ecn_sorter.sv
 rtl/spb_ecn.sv
 rtl/spb_fb_sched_rom.sv
 rtl/spb_fb_unit.sv
--v rtl/spb_cn_array.sv
+rtl/spb_cn_array.sv
 rtl/spb_decision.sv
 rtl/spb_syndrome.sv
 rtl/spb_msg_mem.sv
@@ -33,7 +33,6 @@ rtl/spb_dec_buf.sv
 rtl/spb_output.sv
 rtl/spb_layer_sched.sv
 rtl/spb_dec_core.sv
-dv/tb/dec_core/spb_cn_array_standin.sv
 dv/tb/dec_core/tb_dec_core.sv
 dv/tb/dec_core/tb_monitor.sv
 dv/tb/dec_core/tb_directed_monitor.sv

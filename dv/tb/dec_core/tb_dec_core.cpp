@@ -119,7 +119,7 @@ class Packed {
 };
 
 // -----------------------------------------------------------------------------
-// Check node stand-in: the model's forward-backward step per lane
+// Message unpacking
 // -----------------------------------------------------------------------------
 constexpr int kNmMax = 32;
 constexpr int kMsgBits = kNmMax * 15 + 7;
@@ -141,55 +141,12 @@ spb::Msg unpack_msg(const svBitVecVal* v, int nm) {
   return msg;
 }
 
-void pack_msg(const spb::Msg& msg, svBitVecVal* v) {
-  const int words = (kMsgBits + 31) / 32;
-  for (int w = 0; w < words; ++w) v[w] = 0;
-  auto put = [&](int lsb, int width, uint32_t x) {
-    for (int b = 0; b < width; ++b)
-      if ((x >> b) & 1) v[(lsb + b) / 32] |= 1u << ((lsb + b) % 32);
-  };
-  put(0, 7, msg.comp);
-  for (size_t k = 0; k < msg.e.size(); ++k) {
-    put(7 + 15 * int(k), 7, msg.e[k].cost);
-    put(7 + 15 * int(k) + 7, 8, msg.e[k].sym);
-  }
-}
-
-struct CnLane {
-  std::vector<std::vector<svBitVecVal>> in;
-  std::deque<spb::Msg> out;
-};
-
-CnLane g_cn[8];
-
 }  // namespace
 
 extern "C" void spb_tb_frame_start(int frame);
 extern "C" void spb_tb_layer(int kind, const char* where, int seq);
 uint64_t g_cycle = 0;
 extern "C" void spb_tb_edge(int kind, int frame, int iter, int layer, int edge, int sym, const svBitVecVal* msg);
-
-extern "C" void spb_tb_cn_push(int lane, const svBitVecVal* msg) {
-  const int words = (kMsgBits + 31) / 32;
-  g_cn[lane].in.emplace_back(msg, msg + words);
-}
-
-extern "C" void spb_tb_cn_row(int lane, int m, int nm, int budget, int offset) {
-  spb::EngineCfg cfg;
-  cfg.m = m;
-  cfg.nm = nm;
-  cfg.budget = budget;
-  cfg.offset = offset;
-  std::vector<spb::Msg> in;
-  for (auto& w : g_cn[lane].in) in.push_back(unpack_msg(w.data(), nm));
-  g_cn[lane].in.clear();
-  for (const spb::Msg& out : spb::fb_row(in, cfg)) g_cn[lane].out.push_back(out);
-}
-
-extern "C" void spb_tb_cn_pop(int lane, svBitVecVal* msg) {
-  pack_msg(g_cn[lane].out.front(), msg);
-  g_cn[lane].out.pop_front();
-}
 
 namespace {
 
