@@ -206,14 +206,22 @@ VALIDATE                                         shadow referenced or VALIDATING
 COMMIT                                           shadow referenced, VALIDATING or DIRTY
 ===============================================  =========================================
 
-A copy is referenced while its reference count is not zero. The count is incremented
-when a job is accepted on the copy and decremented when the job's last read of the copy
-is done, at the end of decoding or encoding. Every accepted job takes a reference, also
-one that will complete as BAD_PROFILE, and such a job releases it when its result leaves
-the decoder core. A completion that is still queued holds no
-reference. When the shadow's count returns to zero, or a validation ends, the shadow is
-writable again: the slot's SHADOW_FREE bit is set and the SHADOW_FREE interrupt cause is
-raised. A shadow whose count is already zero when a commit leaves it behind also sets
+A copy is referenced while its reference count is not zero. Every accepted job takes
+one reference on the copy it is accepted on, also a job that will complete as
+BAD_PROFILE or ABORTED, and releases it exactly once. A decoded or encoded job releases
+it when its last read of the copy is done, at the end of decoding or encoding. Any other
+job releases it when its result leaves the decoder core. In both cases the release comes
+before the job's completion record is written (Offload) or its output packet begins
+(Inline), so a completion that software has seen holds no reference. Between acceptance
+and that point the cycle of the release depends on the traffic, and software learns of it
+from the registers below.
+
+REFCNT, shadow_writable and the refusals of the table above show a count as it stood at
+the start of the cycle in which the APB access completes, so an access that completes in
+the cycle of an acceptance or a release does not see it yet. When the shadow's count
+returns to zero, or a validation ends, the shadow is writable again: the slot's
+SHADOW_FREE bit is set and the SHADOW_FREE interrupt cause is raised, both within two
+cycles. A shadow whose count is already zero when a commit leaves it behind also sets
 SHADOW_FREE.
 
 After reset both copies of every slot are DIRTY and no slot is committed. A job on a slot

@@ -188,6 +188,10 @@ void Env::send(const spb::Job& job, int ring_index, int beats) {
   bench.source().push(std::move(burst));
 }
 
+Env::Posted Env::post(const spb::Job&, int) { fail("post: no rings in the Inline build"); }
+Env::Posted Env::write_descriptor(const spb::Job&, int) { fail("post: no rings in the Inline build"); }
+void Env::doorbell(int) {}
+Expected& Env::accept_posted(const Posted&, const spb::CopyView&) { fail("accept_posted: no rings in the Inline build"); }
 void Env::service_rings() {}
 void Env::on_record_aw(uint64_t, int) {}
 void Env::on_record_done(uint64_t, int, int) {}
@@ -239,6 +243,25 @@ void Env::setup_ring(int r, int sq_log2, int cq_log2, int priority) {
 
 void Env::send(const spb::Job& job, int r, int beats) {
   (void)beats;
+  // The copy is the one active now; tests commit nothing while jobs wait
+  const Posted posted = write_descriptor(job, r);
+  accept_posted(posted, slot[job.slot & 7].accept());
+  doorbell(r);
+}
+
+Env::Posted Env::post(const spb::Job& job, int r) {
+  const Posted posted = write_descriptor(job, r);
+  doorbell(r);
+  return posted;
+}
+
+void Env::doorbell(int r) {
+  Ring& g = ring[r];
+  g.sq_tail = (g.sq_tail + 1) % g.sq_size();
+  apb.wr(reg::ring(r, SPB_RING_SQ_TAIL), g.sq_tail);
+}
+
+Env::Posted Env::write_descriptor(const spb::Job& job, int r) {
   Ring& g = ring[r];
   if (!g.enabled) fail("send: ring %d is not set up", r);
   auto& mem = bench.mem();
@@ -287,15 +310,22 @@ void Env::send(const spb::Job& job, int r, int beats) {
   words[SPB_DESC_W_HARQ_ADDR_HI] = SPB_SET(SPB_DESC_ADDR_HI, buf.harq >> 32);
   for (int w = 0; w < SPB_DESC_WORDS; ++w) mem.poke32(at + 4 * w, words[w]);
 
-  // The copy is the one active now; tests commit nothing while jobs wait
-  Expected& e = sb.accept(job, slot[job.slot & 7].accept(), r);
-  e.out_addr = buf.out;
-  e.harq_addr = buf.harq;
-  e.out_before = mem.peek(buf.out, kOutBufferBytes);
-  if (e.cpl.harq_written) harq_extent_[h] = std::max(harq_extent_[h], e.harq_image.size());
+  Posted posted;
+  posted.job = job;
+  posted.ring = r;
+  posted.buf = buf;
+  return posted;
+}
 
-  g.sq_tail = (g.sq_tail + 1) % g.sq_size();
-  apb.wr(reg::ring(r, SPB_RING_SQ_TAIL), g.sq_tail);
+// The output buffer is untouched until the job is decoded, so it is read here
+Expected& Env::accept_posted(const Posted& posted, const spb::CopyView& copy) {
+  const int h = posted.job.harq & 15;
+  Expected& e = sb.accept(posted.job, copy, posted.ring);
+  e.out_addr = posted.buf.out;
+  e.harq_addr = posted.buf.harq;
+  e.out_before = bench.mem().peek(posted.buf.out, kOutBufferBytes);
+  if (e.cpl.harq_written) harq_extent_[h] = std::max(harq_extent_[h], e.harq_image.size());
+  return e;
 }
 
 int Env::ring_of_cq(uint64_t addr) const {

@@ -79,6 +79,15 @@ class Env {
   void drain(uint64_t max_cycles_per_job, const std::string& what);
   void check_counters();
 
+  // Offload: a job posted now and predicted when the design accepts it
+  struct Posted {
+    spb::Job job;
+    int ring = 0;
+    JobBuffers buf;
+  };
+  Posted post(const spb::Job& job, int ring = 0);
+  Expected& accept_posted(const Posted& posted, const spb::CopyView& copy);
+
   // Offload rings and memory
   void setup_ring(int r, int sq_log2, int cq_log2, int priority = 0);
   uint64_t alloc(uint64_t bytes, uint64_t align, uint64_t misalign = 0);
@@ -90,6 +99,8 @@ class Env {
   uint64_t job_limit = 200000;   // cycles for one job to make progress
 
  private:
+  Posted write_descriptor(const spb::Job& job, int ring);
+  void doorbell(int ring);
   void on_record_aw(uint64_t addr, int beats);
   void on_record_done(uint64_t addr, int beats, int resp);
   int ring_of_cq(uint64_t addr) const;

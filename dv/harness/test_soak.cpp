@@ -4,11 +4,13 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <string>
 #include <vector>
 
 #include "apb_driver.h"
 #include "env.h"
+#include "prof_monitor.h"
 #include "regmap.h"
 #include "tests.h"
 #if defined(SPB_BUILD_OFFLOAD)
@@ -36,6 +38,7 @@ constexpr int kRetransmitPercent   = 20;
 constexpr int kEncodePercent       = 10;     // Offload only
 constexpr int kHeldPercent         = 30;     // events that hold a job across the commit
 constexpr int kFlipPercent         = 10;     // events that commit the shadow unchanged
+constexpr int kAgainPercent        = 25;     // events that commit the same slot again at once
 constexpr int kBadPercent          = 8;      // default of --bad-percent
 constexpr int kNotEncodablePercent = 5;
 constexpr uint64_t kCyclesPerFrame = 6000;   // watchdog allowance
@@ -52,7 +55,16 @@ struct Stats {
   int gf256_commits = 0;
   int gf64_commits = 0;
   int shadow_waits = 0;
+  int wait_modes[3] = {};
+  int refused_writes = 0;
+  int commits_with_queued = 0;
+  int commits_with_in_flight = 0;
+  int repeat_commits = 0;
+  int releases = 0;
+  uint64_t max_accept_lag = 0;
 };
+
+enum class WaitMode { STATUS, SHADOW_FREE, RETRY };
 
 struct HarqUse {
   bool used = false;
@@ -68,6 +80,10 @@ class Soak {
  public:
   Soak(Bench& bench, int frames, int bad_percent, bool trace)
       : bench_(bench), env_(bench), apb_(env_.apb), frames_(frames), bad_percent_(bad_percent), trace_(trace) {}
+  ~Soak() {
+    profile_monitor().on_accept = nullptr;
+    profile_monitor().on_release = nullptr;
+  }
 
   void run();
 
@@ -77,19 +93,30 @@ class Soak {
   template <class Cond>
   void wait_for(Cond cond, const std::string& what);
 
+  // Copy references as the profile manager takes and gives them back
+  void on_monitor_accept(int slot, int copy);
+  void on_monitor_release(int copy);
+  void on_completion(const Expected& e);
+  void note_event(int copy, int delta);
+  int count_at(int slot, int copy, uint64_t cycle) const;
+  void note_shadow_free(int s, uint64_t cycle);
+
   spb::Profile pick_profile(bool allow_bad);
   void write_shadow(int s, Rewrite kind);
+  ApbResult slot_write(int s, uint32_t offset, uint32_t data);
   void validate(int s);
   void commit(int s, bool refused);
   void check_slot(int s, const std::string& when, bool held);
+  void check_shadow_free(const std::string& when);
   void wait_shadow_free(int s);
   void wait_all_accepted();
+  void drain(const std::string& what);
   void reconfigure();
+  void reconfigure_slot(int s, bool allow_hold);
   void hold_and_commit(int s);
-  void check_pending_free();
 
   spb::Job make_frame(int s, int tag, bool allow_encode = true);
-  void send_frame();
+  void send_frame(int slot = -1);
   void pace();
   void report();
 
@@ -107,9 +134,27 @@ class Soak {
   int tag_base_ = 0;
   int queue_depth_ = 2;
 
-  // Slots whose shadow was cleared in SHADOW_FREE while a held job kept it,
-  // with the acceptance index of that job
-  int pending_free_[kSlots];
+  // Offload jobs posted and not yet accepted, in ring order
+  std::deque<Env::Posted> posted_;
+  int posted_count_ = 0;
+  int monitor_accepts_ = 0;
+
+  // Per copy {slot, copy bit}: releases and completions since reset, and the
+  // accept (+1) and release (-1) events of the latest clock edges
+  int releases_[2 * kSlots] = {};
+  int completions_[2 * kSlots] = {};
+  struct EdgeEvent {
+    uint64_t cycle;
+    int copy;
+    int delta;
+  };
+  std::deque<EdgeEvent> events_;
+
+  // SHADOW_FREE per slot: cycle of the last event the model expects and of
+  // the last W1C clear, -1 for none
+  int64_t free_event_[kSlots];
+  int64_t free_clear_[kSlots];
+  int64_t irq_free_event_ = -1;
 };
 
 void Soak::shape_traffic() {
@@ -144,14 +189,14 @@ void Soak::service() {
 // job being accepted or completed
 template <class Cond>
 void Soak::wait_for(Cond cond, const std::string& what) {
-  int accepted = env_.sb.accepted();
+  int accepted = monitor_accepts_;
   int completed = env_.sb.completed();
   uint64_t progress = bench_.cycle();
   while (!cond()) {
     service();
     bench_.step();
-    if (env_.sb.accepted() != accepted || env_.sb.completed() != completed) {
-      accepted = env_.sb.accepted();
+    if (monitor_accepts_ != accepted || env_.sb.completed() != completed) {
+      accepted = monitor_accepts_;
       completed = env_.sb.completed();
       progress = bench_.cycle();
     }
@@ -159,6 +204,103 @@ void Soak::wait_for(Cond cond, const std::string& what) {
       fail("%s: no job accepted or completed for %llu cycles (%d accepted, %d completed)", what.c_str(),
            (unsigned long long)env_.job_limit, accepted, completed);
   }
+}
+
+// -----------------------------------------------------------------------------
+// Copy references
+// -----------------------------------------------------------------------------
+// Offload jobs are predicted here, at the edge where the profile manager takes
+// them, on the copy the model holds active then. A COMMIT whose APB transfer
+// completes at the same edge is applied to the model afterwards, so the job
+// keeps the old copy. Inline jobs were predicted at their header beat, which
+// the profile manager must follow on the same copy.
+void Soak::on_monitor_accept(int slot, int copy) {
+  const int index = monitor_accepts_++;
+#if defined(SPB_BUILD_OFFLOAD)
+  if (posted_.empty()) fail("profile manager accepted a job on slot %d with none posted", slot);
+  const Env::Posted posted = posted_.front();
+  posted_.pop_front();
+  if (posted.job.slot != slot)
+    fail("job %d (tag 0x%04x) names slot %d, the profile manager accepted it on slot %d", index, posted.job.tag,
+         posted.job.slot, slot);
+  const spb::CopyView view = env_.slot[slot].accept();
+  env_.accept_posted(posted, view);
+  if (trace_)
+    std::printf("cycle %llu: accept tag 0x%04x slot %d copy %d gen %d\n", (unsigned long long)bench_.cycle(),
+                posted.job.tag, slot, view.copy, view.gen);
+#else
+  const Expected* e = nullptr;
+  for (size_t i = 0; (e = env_.sb.at(0, i)) != nullptr; ++i)
+    if (e->order == uint64_t(index)) break;
+  if (!e) fail("profile manager accepted job %d on slot %d before its header beat", index, slot);
+  stats_.max_accept_lag = std::max(stats_.max_accept_lag, bench_.cycle() - e->accept_cycle);
+  if (e->job.slot != slot)
+    fail("job %d (tag 0x%04x) names slot %d, the profile manager accepted it on slot %d", index, e->job.tag,
+         e->job.slot, slot);
+#endif
+  const Expected* job = nullptr;
+  for (int q = 0; q < Scoreboard::kQueues && !job; ++q)
+    for (size_t i = 0; (job = env_.sb.at(q, i)) != nullptr; ++i)
+      if (job->order == uint64_t(index)) break;
+  if (!job) fail("harness: accepted job %d has no expected result", index);
+  if ((copy >> 1) != slot || (copy & 1) != job->copy)
+    fail("job tag 0x%04x on slot %d took copy %d of slot %d, the copy active at its acceptance is %d", job->job.tag,
+         slot, copy & 1, copy >> 1, job->copy);
+  if (kOffload) note_event(copy, +1);
+}
+
+// A release must meet a reference; the model gives it back at this edge
+void Soak::on_monitor_release(int copy) {
+  const int s = copy >> 1;
+  spb::SlotModel& model = env_.slot[s];
+  if (model.refcnt(copy & 1) <= 0)
+    fail("slot %d copy %d released with no reference open", s, copy & 1);
+  model.release(copy & 1);
+  ++releases_[copy];
+  ++stats_.releases;
+  note_event(copy, -1);
+  if (model.take_shadow_free()) note_shadow_free(s, int64_t(bench_.cycle()));
+  if (trace_)
+    std::printf("cycle %llu: release slot %d copy %d, %d open\n", (unsigned long long)bench_.cycle(), s, copy & 1,
+                model.refcnt(copy & 1));
+}
+
+// A completion that software can see holds no reference
+void Soak::on_completion(const Expected& e) {
+  const int copy = (e.job.slot & 7) * 2 + e.copy;
+  ++completions_[copy];
+  if (releases_[copy] < completions_[copy])
+    fail("tag 0x%04x completed on slot %d copy %d before its reference was released (%d releases, %d completions)",
+         e.cpl.tag, e.job.slot & 7, e.copy, releases_[copy], completions_[copy]);
+  env_.irq_expect |= 1u << SPB_IRQ_COMPLETION;
+}
+
+void Soak::note_event(int copy, int delta) {
+  const uint64_t now = bench_.cycle();
+  while (!events_.empty() && events_.front().cycle + 4 < now) events_.pop_front();
+  events_.push_back({now, copy, delta});
+}
+
+// References of a copy as an APB access that completed at the given edge saw
+// them, before the events of that edge. Inline jobs count from their header
+// beat, as the specification defines their acceptance.
+int Soak::count_at(int slot, int copy, uint64_t cycle) const {
+  int count = env_.slot[slot].refcnt(copy);
+  for (const EdgeEvent& event : events_)
+    if (event.cycle == cycle && event.copy == slot * 2 + copy) count -= event.delta;
+#if defined(SPB_BUILD_INLINE)
+  const Expected* e = nullptr;
+  for (size_t i = 0; (e = env_.sb.at(0, i)) != nullptr; ++i)
+    if (e->accept_cycle == cycle && (e->job.slot & 7) == slot && e->copy == copy) --count;
+#endif
+  return count;
+}
+
+void Soak::note_shadow_free(int s, uint64_t cycle) {
+  free_event_[s] = int64_t(cycle);
+  irq_free_event_ = int64_t(cycle);
+  env_.shadow_free_expect |= 1u << s;
+  env_.irq_expect |= 1u << SPB_IRQ_SHADOW_FREE;
 }
 
 // -----------------------------------------------------------------------------
@@ -221,6 +363,22 @@ void Soak::write_shadow(int s, Rewrite kind) {
   }
 }
 
+// Slot register write checked against the model at the edge that completes
+// it, so a release in the cycles of the transfer is accounted for
+ApbResult Soak::slot_write(int s, uint32_t offset, uint32_t data) {
+  spb::SlotModel& model = env_.slot[s];
+  const ApbResult got = apb_.write(reg::slot(s, offset), data, Resp::ANY);
+  const bool busy = count_at(s, model.shadow(), got.done_cycle) != 0 || model.validating();
+  if (got.error != busy)
+    fail("slot %d write of 0x%08x to 0x%02x %s, the shadow is %s", s, data, offset,
+         got.error ? "refused with PSLVERR" : "accepted", busy ? "referenced or VALIDATING" : "writable");
+  if (!got.error) {
+    model.write(offset, data);
+    if (model.take_shadow_free()) note_shadow_free(s, got.done_cycle);
+  }
+  return got;
+}
+
 // VALIDATE with traffic running; the result is compared with the model
 void Soak::validate(int s) {
   apb_.wr(SPB_VALIDATE_DONE, 1u << s);
@@ -228,7 +386,7 @@ void Soak::validate(int s) {
   wait_for([&] { return (apb_.rd(SPB_VALIDATE_DONE) >> s & 1) != 0; }, strf("slot %d validation", s));
   env_.slot[s].finish_validation();
   env_.slot[s].take_validate_done();
-  env_.slot[s].take_shadow_free();
+  if (env_.slot[s].take_shadow_free()) note_shadow_free(s, apb_.last().done_cycle);
   check_slot(s, strf("slot %d after validation", s), false);
 }
 
@@ -242,20 +400,29 @@ void Soak::commit(int s, bool refused) {
     fail("harness: COMMIT of slot %d %s expected, the model %s it", s, refused ? "refusal" : "acceptance",
          model_refuses ? "refuses" : "accepts");
 
-  apb_.write(reg::slot(s, SPB_SLOT_CMD), SPB_SLOT_CMD_COMMIT, refused ? Resp::ERR : Resp::OK);
+#if defined(SPB_BUILD_OFFLOAD)
+  const size_t queued = posted_.size();
+#else
+  const size_t queued = bench_.source().queued();
+#endif
+  const size_t in_flight = env_.sb.outstanding();
+  const ApbResult got = apb_.write(reg::slot(s, SPB_SLOT_CMD), SPB_SLOT_CMD_COMMIT, refused ? Resp::ERR : Resp::OK);
   model.write(SPB_SLOT_CMD, SPB_SLOT_CMD_COMMIT);
-  model.take_shadow_free();
+  if (model.take_shadow_free()) note_shadow_free(s, got.done_cycle);
   if (refused) {
     ++stats_.refusals;
     return;
   }
 
   ++stats_.commits;
+  if (queued) ++stats_.commits_with_queued;
+  if (in_flight) ++stats_.commits_with_in_flight;
   const int active = model.active();
   if (trace_)
-    std::printf("cycle %llu: slot %d commit gen %d copy %d %s m %d n %d\n", (unsigned long long)bench_.cycle(), s,
-                model.gen(), active, model.state(active) == spb::SHADOW_BAD ? "bad" : "good", model.profile(active).m,
-                model.profile(active).n);
+    std::printf("cycle %llu: slot %d commit gen %d copy %d %s m %d n %d, %zu queued, %zu in flight\n",
+                (unsigned long long)bench_.cycle(), s, model.gen(), active,
+                model.state(active) == spb::SHADOW_BAD ? "bad" : "good", model.profile(active).m,
+                model.profile(active).n, queued, in_flight);
   if (model.state(active) == spb::SHADOW_BAD) {
     ++stats_.bad_commits;
   } else if (model.profile(active).m == 8) {
@@ -265,81 +432,148 @@ void Soak::commit(int s, bool refused) {
   }
 }
 
-// Reference counts of jobs in flight may already be released in the design,
-// which releases a copy at the end of decoding and not at the completion, so
-// counts may read lower than the model's and shadow_writable may read high
+// STATUS and REFCNT as the model has them at the edge of each read
 void Soak::check_slot(int s, const std::string& when, bool held) {
   spb::SlotModel& model = env_.slot[s];
-  const uint32_t status = apb_.rd(reg::slot(s, SPB_SLOT_STATUS));
-  const uint32_t want = model.status_reg();
-  if ((status ^ want) & ~SPB_SLOT_STATUS_SHADOW_WRITABLE)
-    fail("%s: slot %d STATUS reads 0x%08x, expected 0x%08x apart from shadow_writable", when.c_str(), s, status, want);
-  const bool writable = status & SPB_SLOT_STATUS_SHADOW_WRITABLE;
-  if (model.shadow_writable() && !writable)
-    fail("%s: slot %d STATUS 0x%08x shows the shadow not writable, no job holds it", when.c_str(), s, status);
-  if ((held || model.validating()) && writable)
-    fail("%s: slot %d STATUS 0x%08x shows the shadow writable while it is held or VALIDATING", when.c_str(), s,
-         status);
+  const ApbResult status = apb_.read(reg::slot(s, SPB_SLOT_STATUS));
+  const bool writable = count_at(s, model.shadow(), status.done_cycle) == 0 && !model.validating();
+  const uint32_t want =
+      (model.status_reg() & ~uint32_t(SPB_SLOT_STATUS_SHADOW_WRITABLE)) | (writable ? SPB_SLOT_STATUS_SHADOW_WRITABLE : 0);
+  if (status.rdata != want)
+    fail("%s: slot %d STATUS reads 0x%08x, expected 0x%08x", when.c_str(), s, status.rdata, want);
+  if (held && writable) fail("harness: %s: slot %d shadow writable while a held job keeps it", when.c_str(), s);
 
-  const uint32_t refcnt = apb_.rd(reg::slot(s, SPB_SLOT_REFCNT));
-  const int active_count = int(SPB_GET(refcnt, SPB_SLOT_REFCNT_ACTIVE));
-  const int shadow_count = int(SPB_GET(refcnt, SPB_SLOT_REFCNT_SHADOW));
-  if (active_count > model.refcnt(model.active()) || shadow_count > model.refcnt(model.shadow()))
-    fail("%s: slot %d REFCNT reads 0x%08x, at most %d active and %d shadow references are open", when.c_str(), s,
-         refcnt, model.refcnt(model.active()), model.refcnt(model.shadow()));
-  if (held && shadow_count == 0)
-    fail("%s: slot %d REFCNT reads 0x%08x, a held job keeps a shadow reference", when.c_str(), s, refcnt);
+  const ApbResult refcnt = apb_.read(reg::slot(s, SPB_SLOT_REFCNT));
+  const int active_count = count_at(s, model.active(), refcnt.done_cycle);
+  const int shadow_count = count_at(s, model.shadow(), refcnt.done_cycle);
+  const uint32_t want_refcnt = SPB_SET(SPB_SLOT_REFCNT_ACTIVE, uint32_t(active_count)) |
+                               SPB_SET(SPB_SLOT_REFCNT_SHADOW, uint32_t(shadow_count));
+  if (refcnt.rdata != want_refcnt)
+    fail("%s: slot %d REFCNT reads 0x%08x, expected %d active and %d shadow references (0x%08x)", when.c_str(), s,
+         refcnt.rdata, active_count, shadow_count, want_refcnt);
 
   static const uint32_t header[] = {SPB_SLOT_FIELD,   SPB_SLOT_SIZE,  SPB_SLOT_DECODE,   SPB_SLOT_PUNCT01,
                                     SPB_SLOT_PUNCT23, SPB_SLOT_EDGES, SPB_SLOT_EDGE_PTR, SPB_SLOT_LAYERS};
   for (uint32_t offset : header) env_.slot_read(s, offset);
 }
 
-// Software waits for the jobs on the shadow copy; the model releases a copy
-// at the completion, never before the design
+// Every SHADOW_FREE event the model expects shows in the register and the
+// interrupt cause from two cycles on, unless software cleared it since
+void Soak::check_shadow_free(const std::string& when) {
+  const ApbResult bits = apb_.read(SPB_SHADOW_FREE);
+  const int64_t seen = int64_t(bits.done_cycle);
+  for (int s = 0; s < kSlots; ++s) {
+    const bool expected = free_event_[s] >= 0 && free_event_[s] >= free_clear_[s] && free_event_[s] + 2 < seen;
+    if (expected && !(bits.rdata >> s & 1))
+      fail("%s: SHADOW_FREE reads 0x%02x, bit %d expected since cycle %lld", when.c_str(), bits.rdata, s,
+           (long long)free_event_[s]);
+  }
+  const ApbResult irq = apb_.read(SPB_IRQ_STATUS);
+  if (irq_free_event_ >= 0 && irq_free_event_ + 2 < int64_t(irq.done_cycle) && !(irq.rdata >> SPB_IRQ_SHADOW_FREE & 1))
+    fail("%s: IRQ_STATUS reads 0x%08x, SHADOW_FREE cause expected since cycle %lld", when.c_str(), irq.rdata,
+         (long long)irq_free_event_);
+}
+
+// Software learns that the shadow is free from STATUS, from SHADOW_FREE or
+// by retrying a header write that PSLVERR refuses; the model must agree at
+// the edge of the read that showed it
 void Soak::wait_shadow_free(int s) {
   spb::SlotModel& model = env_.slot[s];
-  if (model.refcnt(model.shadow()) == 0) return;
-  ++stats_.shadow_waits;
-  wait_for([&] { return model.refcnt(model.shadow()) == 0; }, strf("slot %d shadow release", s));
+  const WaitMode mode = WaitMode(bench_.range(0, 2));
+  ++stats_.wait_modes[int(mode)];
+  bool waited = false;
+  auto status_free = [&] {
+    const ApbResult status = apb_.read(reg::slot(s, SPB_SLOT_STATUS));
+    const bool writable = status.rdata & SPB_SLOT_STATUS_SHADOW_WRITABLE;
+    const int open = count_at(s, model.shadow(), status.done_cycle);
+    if (writable && (open != 0 || model.validating()))
+      fail("slot %d STATUS 0x%08x shows the shadow writable, the model has %d references open%s", s, status.rdata,
+           open, model.validating() ? " and VALIDATING" : "");
+    if (!writable && open == 0 && !model.validating())
+      fail("slot %d STATUS 0x%08x shows the shadow not writable, the model has no reference open", s, status.rdata);
+    return writable;
+  };
+
+  switch (mode) {
+    case WaitMode::STATUS:
+      if (!status_free()) {
+        waited = true;
+        wait_for(status_free, strf("slot %d shadow free in STATUS", s));
+      }
+      break;
+    case WaitMode::SHADOW_FREE:
+      apb_.wr(SPB_SHADOW_FREE, 1u << s);
+      free_clear_[s] = int64_t(apb_.last().done_cycle);
+      if (!status_free()) {
+        waited = true;
+        wait_for([&] { return (apb_.rd(SPB_SHADOW_FREE) >> s & 1) != 0; }, strf("slot %d SHADOW_FREE", s));
+        if (!status_free()) fail("slot %d: SHADOW_FREE set, STATUS shows the shadow not writable", s);
+      }
+      break;
+    case WaitMode::RETRY: {
+      const uint32_t field = model.read(SPB_SLOT_FIELD).rdata;
+      while (slot_write(s, SPB_SLOT_FIELD, field).error) {
+        ++stats_.refused_writes;
+        waited = true;
+        const uint64_t until = bench_.cycle() + uint64_t(bench_.range(20, 200));
+        wait_for([&] { return bench_.cycle() >= until; }, strf("slot %d header write retry", s));
+      }
+      break;
+    }
+  }
+  if (waited) ++stats_.shadow_waits;
 }
 
-// Offload jobs are accepted some time after their descriptor is posted. A
-// commit waits until ACCEPTED counts every posted job, so the copy each job
-// takes is known exactly.
+// Software sees a job accepted in ACCEPTED; the profile manager has taken it
+// by then
 void Soak::wait_all_accepted() {
   if (!kOffload) return;
-  const uint32_t posted = uint32_t(env_.sb.accepted());
   const uint64_t start = bench_.cycle();
-  while (apb_.rd(SPB_ACCEPTED) != posted) {
+  while (apb_.rd(SPB_ACCEPTED) != uint32_t(posted_count_)) {
     service();
     if (bench_.cycle() - start > env_.job_limit)
-      fail("ACCEPTED stays at %u of %u posted jobs for %llu cycles", apb_.rd(SPB_ACCEPTED), posted,
+      fail("ACCEPTED stays at %u of %d posted jobs for %llu cycles", apb_.rd(SPB_ACCEPTED), posted_count_,
            (unsigned long long)env_.job_limit);
   }
+  if (!posted_.empty()) fail("ACCEPTED counts %d jobs, the profile manager took %d", posted_count_, monitor_accepts_);
 }
 
-void Soak::check_pending_free() {
-  for (int s = 0; s < kSlots; ++s) {
-    if (pending_free_[s] < 0 || env_.sb.completed() <= pending_free_[s]) continue;
-    const uint32_t free_bits = apb_.rd(SPB_SHADOW_FREE);
-    if (!(free_bits >> s & 1))
-      fail("slot %d: SHADOW_FREE reads 0x%02x after the held job completed, bit %d expected", s, free_bits, s);
-    pending_free_[s] = -1;
-  }
+void Soak::drain(const std::string& what) {
+  wait_for(
+      [&] {
+#if defined(SPB_BUILD_INLINE)
+        if (!bench_.source().idle()) return false;
+#endif
+        return posted_.empty() && env_.sb.empty();
+      },
+      what);
+  service();
 }
 
 // -----------------------------------------------------------------------------
 // Reconfiguration
 // -----------------------------------------------------------------------------
+// A quarter of the events commit the slot a second time after a few more
+// frames on it, so software waits for the jobs on the copy it leaves behind
 void Soak::reconfigure() {
   shape_traffic();
   const int s = slots_[size_t(bench_.range(0, int(slots_.size()) - 1))];
+  const bool again = bench_.chance(kAgainPercent);
+  if (again)
+    for (int i = bench_.range(1, 3); i > 0 && stats_.frames < frames_; --i) send_frame(s);
+  reconfigure_slot(s, true);
+  if (!again) return;
+
+  for (int i = bench_.range(1, 4); i > 0 && stats_.frames < frames_; --i) send_frame(s);
+  ++stats_.repeat_commits;
+  reconfigure_slot(s, false);
+}
+
+void Soak::reconfigure_slot(int s, bool allow_hold) {
   spb::SlotModel& model = env_.slot[s];
 
   wait_shadow_free(s);
-  check_pending_free();
-  if (pending_free_[s] >= 0) fail("harness: slot %d shadow free with its held job outstanding", s);
+  check_shadow_free(strf("before reconfiguring slot %d", s));
 
   const int copy = model.shadow();
   const bool known = written_[s][copy] && model.state(copy) != spb::SHADOW_DIRTY;
@@ -358,10 +592,9 @@ void Soak::reconfigure() {
 
   const int active = model.active();
   const bool active_good = model.committed() && model.state(active) == spb::SHADOW_GOOD;
-  if (active_good && bench_.chance(kHeldPercent)) {
+  if (allow_hold && active_good && bench_.chance(kHeldPercent)) {
     hold_and_commit(s);
   } else {
-    wait_all_accepted();
     commit(s, false);
     check_slot(s, strf("slot %d after COMMIT", s), false);
   }
@@ -374,7 +607,6 @@ void Soak::hold_and_commit(int s) {
   spb::SlotModel& model = env_.slot[s];
   const int tag = (tag_base_ + stats_.frames) & 0xFFFF;
   const spb::Job job = make_frame(s, tag, false);
-  const int order = env_.sb.accepted();
 
 #if defined(SPB_BUILD_INLINE)
   bool accepted = false;
@@ -391,13 +623,14 @@ void Soak::hold_and_commit(int s) {
   wait_for([&] { return accepted; }, strf("held job tag 0x%04x", tag));
 #else
   // Read data stops after the job's descriptor, so its input never arrives
-  env_.drain(env_.job_limit, "before a held job");
+  drain("before a held job");
   const Ring& g = env_.ring[0];
   const uint64_t desc = g.sq_base + uint64_t(SPB_DESC_BYTES) * g.sq_tail;
   bench_.mem().on_read_done = [this, desc](uint64_t addr, int, int) {
     if (addr >= desc && addr < desc + SPB_DESC_BYTES) bench_.mem().hold_reads(true);
   };
-  env_.send(job, 0);
+  posted_.push_back(env_.post(job, 0));
+  ++posted_count_;
   ++stats_.frames;
   wait_all_accepted();
 #endif
@@ -410,11 +643,11 @@ void Soak::hold_and_commit(int s) {
   const uint32_t status = apb_.rd(reg::slot(s, SPB_SLOT_STATUS));
   const spb::Profile prof = model.profile(model.shadow());
   const uint32_t decode = spb::header_regs(prof)[spb::HDR_DECODE];
-  if (!env_.slot_write(s, SPB_SLOT_DECODE, decode ^ 1u).error) fail("slot %d: header write accepted", s);
+  if (!slot_write(s, SPB_SLOT_DECODE, decode ^ 1u).error) fail("slot %d: header write accepted", s);
   env_.slot_write(s, SPB_SLOT_EDGE_PTR, 0);
-  if (!env_.slot_write(s, SPB_SLOT_EDGE_DATA, prof.entry[0]).error) fail("slot %d: EDGE_DATA write accepted", s);
+  if (!slot_write(s, SPB_SLOT_EDGE_DATA, prof.entry[0]).error) fail("slot %d: EDGE_DATA write accepted", s);
   apb_.read(reg::slot(s, SPB_SLOT_EDGE_DATA), Resp::ERR);
-  if (!env_.slot_write(s, SPB_SLOT_CMD, SPB_SLOT_CMD_VALIDATE).error) fail("slot %d: VALIDATE accepted", s);
+  if (!slot_write(s, SPB_SLOT_CMD, SPB_SLOT_CMD_VALIDATE).error) fail("slot %d: VALIDATE accepted", s);
   commit(s, true);
   stats_.refusals += 4;
   if (apb_.rd(reg::slot(s, SPB_SLOT_STATUS)) != status) fail("slot %d: STATUS changed by refused accesses", s);
@@ -422,8 +655,8 @@ void Soak::hold_and_commit(int s) {
 
   // SHADOW_FREE rises only once the held job has released its copy
   apb_.wr(SPB_SHADOW_FREE, 1u << s);
+  free_clear_[s] = int64_t(apb_.last().done_cycle);
   if (apb_.rd(SPB_SHADOW_FREE) >> s & 1) fail("slot %d: SHADOW_FREE set while a held job keeps the shadow", s);
-  pending_free_[s] = order;
 
 #if defined(SPB_BUILD_INLINE)
   bench_.source().stall(false);
@@ -504,15 +737,20 @@ void Soak::pace() {
 #endif
 }
 
-void Soak::send_frame() {
-  const int s = slots_[size_t(bench_.range(0, int(slots_.size()) - 1))];
+void Soak::send_frame(int slot) {
+  const int s = slot >= 0 ? slot : slots_[size_t(bench_.range(0, int(slots_.size()) - 1))];
   const int tag = (tag_base_ + stats_.frames) & 0xFFFF;
   pace();
   const spb::Job job = make_frame(s, tag);
   if (trace_)
     std::printf("cycle %llu: post tag 0x%04x slot %d op %d rv %d harq %d new_data %d\n",
                 (unsigned long long)bench_.cycle(), tag, s, job.op, job.rv, job.harq, int(job.new_data));
+#if defined(SPB_BUILD_OFFLOAD)
+  posted_.push_back(env_.post(job, 0));
+  ++posted_count_;
+#else
   env_.send(job, 0);
+#endif
   ++stats_.frames;
 }
 
@@ -520,10 +758,11 @@ void Soak::send_frame() {
 // Main sequence
 // -----------------------------------------------------------------------------
 void Soak::run() {
-  for (int& p : pending_free_) p = -1;
-  auto complete = env_.sb.on_complete;
-  env_.sb.on_complete = [this, complete](const Expected& e) {
-    complete(e);
+  for (int s = 0; s < kSlots; ++s) free_event_[s] = free_clear_[s] = -1;
+  profile_monitor().on_accept = [this](int slot, int copy) { on_monitor_accept(slot, copy); };
+  profile_monitor().on_release = [this](int copy) { on_monitor_release(copy); };
+  env_.sb.on_complete = [this](const Expected& e) {
+    on_completion(e);
     if (trace_)
       std::printf("cycle %llu: %s copy %d\n", (unsigned long long)bench_.cycle(), describe(e.cpl).c_str(), e.copy);
     if (env_.sb.completed() % 1000 == 0)
@@ -548,6 +787,8 @@ void Soak::run() {
     }
   }
   env_.clear_w1c();
+  for (int s = 0; s < kSlots; ++s) free_clear_[s] = int64_t(apb_.last().done_cycle);
+  irq_free_event_ = -1;
   env_.enable();
   if (kOffload) env_.setup_ring(0, bench_.range(3, 5), bench_.range(2, 5), bench_.range(0, 3));
 
@@ -562,11 +803,18 @@ void Soak::run() {
     send_frame();
   }
 
-  env_.drain(env_.job_limit, "end of soak");
+  drain("end of soak");
   report();
-  check_pending_free();
+  check_shadow_free("end of soak");
   env_.check_counters();
-  for (int s : slots_) env_.check_slot(s, strf("slot %d at the end", s));
+  for (int s : slots_) {
+    check_slot(s, strf("slot %d at the end", s), false);
+    env_.check_slot(s, strf("slot %d at the end", s));
+  }
+  for (int copy = 0; copy < 2 * kSlots; ++copy)
+    if (releases_[copy] != completions_[copy])
+      fail("slot %d copy %d: %d releases for %d completed jobs", copy >> 1, copy & 1, releases_[copy],
+           completions_[copy]);
   if (env_.sb.completed() != stats_.frames)
     fail("%d frames posted, %d completions checked", stats_.frames, env_.sb.completed());
 }
@@ -575,12 +823,19 @@ void Soak::report() {
   const auto& n = env_.sb.by_status;
   std::printf("frames %d: converged %d failed %d aborted %d bad_profile %d, harq_erased %d\n", env_.sb.completed(),
               n[0], n[1], n[2], n[3], env_.sb.harq_erased);
-  std::printf("commits %d (%d over a held job, %d GF(64), %d GF(256), %d bad), refused accesses %d, "
-              "shadow waits %d\n",
-              stats_.commits, stats_.held_commits, stats_.gf64_commits, stats_.gf256_commits, stats_.bad_commits,
-              stats_.refusals, stats_.shadow_waits);
+  std::printf("commits %d (%d over a held job, %d with jobs queued, %d with jobs in flight, %d GF(64), %d GF(256), "
+              "%d bad), refused accesses %d\n",
+              stats_.commits, stats_.held_commits, stats_.commits_with_queued, stats_.commits_with_in_flight,
+              stats_.gf64_commits, stats_.gf256_commits, stats_.bad_commits, stats_.refusals);
+  std::printf("second commits of a slot at once %d, shadow waits %d (STATUS %d, SHADOW_FREE %d, retried writes %d "
+              "with %d refused), %d releases\n",
+              stats_.repeat_commits, stats_.shadow_waits, stats_.wait_modes[0], stats_.wait_modes[1],
+              stats_.wait_modes[2], stats_.refused_writes, stats_.releases);
   std::printf("rewrites: full %d, decode settings %d, coefficients %d, unchanged %d\n", stats_.rewrites[0],
               stats_.rewrites[1], stats_.rewrites[2], stats_.rewrites[3]);
+  if (!kOffload)
+    std::printf("profile manager acceptance up to %llu cycles after the header beat\n",
+                (unsigned long long)stats_.max_accept_lag);
 }
 
 int int_option(const Bench& bench, const std::string& key, int fallback, int lo, int hi) {

@@ -189,6 +189,9 @@ class SlotModel {
   bool validating() const;
   void finish_validation();
 
+  // A reference goes back at the release that the design makes before the
+  // job's completion; a testbench that does not watch the release gives it
+  // back at the completion, where no reference can be left
   CopyView accept();
   void release(int copy);
 
