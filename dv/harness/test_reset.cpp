@@ -171,3 +171,101 @@ SPB_TEST(reset_first_cycle, 4000000) {
   env.drain(env.job_limit, "jobs after reset under traffic");
   env.check_counters();
 }
+
+// An access on every input port in the first cycle after a reset alone: an
+// APB setup phase completes in the second cycle with no wait state, a burst
+// beat offered in the first cycle is taken in the second and its job ends as
+// BAD_PROFILE with cause NOT_COMMITTED, and the AXI response channels are
+// ready. Once with a read and once with a write.
+SPB_TEST(reset_first_access, 3000000) {
+  Env env(bench);
+  Apb& apb = env.apb;
+  Top& top = bench.top();
+  bench.reset(bench.range(2, 8));
+
+  // First and second cycle after each reset
+  const uint32_t irq_enable = 1u << SPB_IRQ_COMPLETION | 1u << SPB_IRQ_VALIDATE_DONE;
+  uint64_t first = ~0ull;
+  bool write = false;
+  bool seen_first = false;
+  bool seen_second = false;
+  bench.add_monitor([&] {
+    if (bench.cycle() == first) {
+      seen_first = true;
+      if (!top.apb_psel || top.apb_penable) fail("harness: APB setup phase not driven in the first cycle");
+#if defined(SPB_BUILD_OFFLOAD)
+      if (!top.axi_rready) fail("first cycle after reset: RREADY low, a read response would not be taken");
+      if (!top.axi_bready) fail("first cycle after reset: BREADY low, a write response would not be taken");
+      if (top.axi_arvalid || top.axi_awvalid || top.axi_wvalid)
+        fail("first cycle after reset: an AXI request is issued with no job");
+#else
+      if (!top.axis_in_tvalid) fail("harness: burst beat not offered in the first cycle after reset");
+      if (top.axis_in_tready) fail("first cycle after reset: TREADY high, the specification raises it in the second");
+      if (top.axis_out_tvalid) fail("first cycle after reset: an output packet with no job");
+#endif
+    } else if (bench.cycle() == first + 1) {
+      seen_second = true;
+      if (!top.apb_pready) fail("APB %s set up in the first cycle after reset not completed in the second",
+                                write ? "write" : "read");
+#if defined(SPB_BUILD_INLINE)
+      if (!top.axis_in_tready) fail("burst beat offered since the first cycle after reset: TREADY low in the second");
+#endif
+    }
+  });
+
+  for (int round = 0; round < 2; ++round) {
+    write = round == 1;
+    reset_mid_cycle(bench, env, bench.range(1, 6));
+    if (!bench.first_cycle_out_of_reset()) fail("harness: not in the first cycle after reset");
+    first = bench.cycle();
+    seen_first = false;
+    seen_second = false;
+    apb.start(write, write ? SPB_IRQ_ENABLE : SPB_ID, irq_enable, true);
+
+#if defined(SPB_BUILD_INLINE)
+    bench.source().traffic.valid_gap = 0;
+    spb::Job probe;
+    probe.slot = bench.range(0, 7);
+    probe.tag = 0x1E00 + round;
+    probe.rv = bench.range(0, 3);
+    probe.harq = bench.range(0, 15);
+    probe.length = bench.range(1, 40);
+    probe.input.resize(size_t(probe.length));
+    for (auto& x : probe.input) x = uint8_t(bench.rand32());
+    env.send(probe);
+#endif
+
+    bench.step(3);
+    if (!seen_first || !seen_second) fail("harness: the first two cycles after reset were not observed");
+    if (apb.busy() || apb.last().error || apb.last().waits != 0 || apb.last().done_cycle != first + 1)
+      fail("APB %s of the first cycle: busy %d error %d waits %d, done at cycle %llu, cycle %llu expected",
+           write ? "write" : "read", int(apb.busy()), int(apb.last().error), apb.last().waits,
+           (unsigned long long)apb.last().done_cycle, (unsigned long long)(first + 1));
+    if (!write && apb.last().rdata != SPB_ID_VALUE)
+      fail("APB read of ID in the first cycle after reset returned 0x%08x", apb.last().rdata);
+    if (write && apb.rd(SPB_IRQ_ENABLE) != irq_enable)
+      fail("IRQ_ENABLE written in the first cycle after reset reads 0x%08x, 0x%08x expected", apb.rd(SPB_IRQ_ENABLE),
+           irq_enable);
+
+    // The probe burst completes on its uncommitted slot
+#if defined(SPB_BUILD_INLINE)
+    const int bad_before = env.sb.by_status[spb::ST_BAD_PROFILE];
+    env.drain(env.job_limit, "burst of the first cycle after reset");
+    const int bad = env.sb.by_status[spb::ST_BAD_PROFILE] - bad_before;
+    if (env.sb.completed() != 1 || bad != 1)
+      fail("burst of the first cycle after reset: %d jobs completed, %d BAD_PROFILE", env.sb.completed(), bad);
+    bench.source().traffic = Traffic();
+#endif
+    env.check_counters();
+    if (write) apb.wr(SPB_IRQ_ENABLE, 0);
+  }
+
+  // Jobs run normally afterwards
+  env.load(0, case_profile("small64"));
+  env.clear_w1c();
+  env.enable();
+  if (kOffload) env.setup_ring(0, 4, 5);
+  small_jobs(bench, env, 3, 0x400);
+  env.drain(env.job_limit, "jobs after the first-cycle accesses");
+  env.check_counters();
+}
