@@ -18,5 +18,6 @@ bind spb_harq_ctl spb_harq_ctl_checker u_harq_ctl_checker (
   .commit_slot (commit_slot),
   .commit_gen  (commit_gen),
   .valid_q     (valid_q),
-  .stale       (stale)
+  .stale       (stale),
+  .rel_ok      (rel_ok)
 );

@@ -20,7 +20,8 @@ module spb_harq_ctl_checker
   input  logic [SLOT_W-1:0]   commit_slot,
   input  logic [GEN_W-1:0]    commit_gen,
   input  logic [NUM_HARQ-1:0] valid_q,
-  input  logic [NUM_HARQ-1:0] stale
+  input  logic [NUM_HARQ-1:0] stale,
+  input  logic                rel_ok
 );
 
   // Holders, from the grants and releases
@@ -66,6 +67,22 @@ module spb_harq_ctl_checker
   a_one_holder: assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(locked));
 
+  // Write-back begun per process, from the ports
+  logic [NUM_HARQ-1:0] wb_begun_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_begun_q <= '0;
+    end else begin
+      if (rel_valid) begin
+        wb_begun_q[rel_proc] <= 1'b0;
+      end
+      if (wb_begin) begin
+        wb_begun_q[wb_proc] <= 1'b1;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
@@ -77,5 +94,8 @@ module spb_harq_ctl_checker
 
   c_stale_tag: cover property (@(posedge clk) disable iff (!rst_n)
     |(stale & valid_q));
+
+  c_write_back_abandoned: cover property (@(posedge clk) disable iff (!rst_n)
+    rel_valid && !rel_ok && wb_begun_q[rel_proc]);
 
 endmodule

@@ -26,7 +26,7 @@ rtl/spb_fb_pick.sv
 rtl/spb_fb_store.sv
 rtl/spb_fb_out.sv
 rtl/spb_fb_unit.sv
--v rtl/spb_cn_array.sv
+rtl/spb_cn_array.sv
 rtl/spb_decision.sv
 rtl/spb_syndrome.sv
 rtl/spb_msg_mem.sv
@@ -44,7 +44,6 @@ rtl/spb_dec_buf.sv
 rtl/spb_output.sv
 rtl/spb_layer_sched.sv
 rtl/spb_dec_core.sv
-dv/tb/dec_core/spb_cn_array_standin.sv
 dv/tb/dec_core/tb_dec_core.sv
 dv/tb/dec_core/tb_monitor.sv
 dv/tb/dec_core/tb_directed_monitor.sv
