@@ -10,36 +10,36 @@ module spb_burst_buf
 #(
   parameter int DEPTH = 128
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Tentative beats
   input  logic               wr_valid,
   output logic               wr_ready,
   input  logic [AXIS_DW-1:0] wr_data,
-  input  logic               wr_close,     // commit the burst, with or without a beat
-  input  logic               wr_drop,      // discard the burst, never with wr_close
+  input  logic               wr_close,  // commit the burst, with or without a beat
+  input  logic               wr_drop,   // discard the burst, never with wr_close
 
   // Committed beats
   output logic               rd_valid,
   input  logic               rd_ready,
   output logic [AXIS_DW-1:0] rd_data,
-  input  logic               rd_last       // last beat of a burst, the word ends here
+  input  logic               rd_last    // last beat of a burst, the word ends here
 );
 
   localparam int WORD_W = 256;
-  localparam int BEATS  = WORD_W / AXIS_DW;
+  localparam int BEATS = WORD_W / AXIS_DW;
   localparam int BEAT_W = $clog2(BEATS);
-  localparam int AW     = $clog2(DEPTH);
-  localparam int PTR_W  = AW + 1;
+  localparam int AW = $clog2(DEPTH);
+  localparam int PTR_W = AW + 1;
 
   typedef logic [BEATS-1:0][AXIS_DW-1:0] word_t;
-  typedef logic [PTR_W-1:0]              ptr_t;
-  typedef logic [BEAT_W-1:0]             beat_t;
-  typedef logic [WORD_W-1:0]             flat_t;
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [WORD_W-1:0] flat_t;
 
   localparam beat_t BEAT_LAST = beat_t'(BEATS - 1);
-  localparam ptr_t  PTR_FULL  = ptr_t'(DEPTH);
+  localparam ptr_t PTR_FULL = ptr_t'(DEPTH);
 
   // ---------------------------------------------------------------------------
   // Gather
@@ -141,15 +141,15 @@ module spb_burst_buf
   assign ram_addr = pend_valid_q ? pend_ptr_q[AW-1:0] : rd_ptr_q[AW-1:0];
 
   spb_ram #(
-    .DEPTH (DEPTH),
-    .WIDTH (WORD_W)
+    .DEPTH(DEPTH),
+    .WIDTH(WORD_W)
   ) u_ram (
-    .clk   (clk),
-    .req   (ram_req),
-    .we    (pend_valid_q),
-    .addr  (ram_addr),
-    .wdata (flat_t'(pend_data_q)),
-    .rdata (ram_rdata)
+    .clk  (clk),
+    .req  (ram_req),
+    .we   (pend_valid_q),
+    .addr (ram_addr),
+    .wdata(flat_t'(pend_data_q)),
+    .rdata(ram_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -188,7 +188,7 @@ module spb_burst_buf
 
   always_ff @(posedge clk) begin
     if (rd_inflight_q) begin
-      rbuf_q[rbuf_head_q ^ rbuf_count_q[0]] <= word_t'(ram_rdata);
+      rbuf_q[rbuf_head_q^rbuf_count_q[0]] <= word_t'(ram_rdata);
     end
   end
 

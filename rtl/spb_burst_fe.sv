@@ -11,60 +11,60 @@ module spb_burst_fe
 #(
   parameter int BUF_DEPTH = 128
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   enable,
+  input logic clk,
+  input logic rst_n,
+  input logic enable,
 
   // Burst input
-  input  logic [AXIS_DW-1:0]     axis_in_tdata,
+  input  logic [    AXIS_DW-1:0] axis_in_tdata,
   input  logic [AXIS_USER_W-1:0] axis_in_tuser,
   input  logic                   axis_in_tlast,
   input  logic                   axis_in_tvalid,
   output logic                   axis_in_tready,
 
   // Job acceptance
-  output logic                   acc_valid,
-  input  logic                   acc_ready,
-  output logic [SLOT_W-1:0]      acc_slot,
-  output spb_op_e                acc_op,
-  input  logic [COPY_W-1:0]      acc_copy,
-  input  logic [GEN_W-1:0]       acc_gen,
-  input  spb_prof_hdr_t          acc_hdr,
-  input  spb_prof_derived_t      acc_derived,
-  input  logic                   acc_ok,
-  input  spb_cause_e             acc_cause,
+  output logic                           acc_valid,
+  input  logic                           acc_ready,
+  output logic              [SLOT_W-1:0] acc_slot,
+  output spb_op_e                        acc_op,
+  input  logic              [COPY_W-1:0] acc_copy,
+  input  logic              [ GEN_W-1:0] acc_gen,
+  input  spb_prof_hdr_t                  acc_hdr,
+  input  spb_prof_derived_t              acc_derived,
+  input  logic                           acc_ok,
+  input  spb_cause_e                     acc_cause,
 
   // Job after its burst
-  output logic                   job_valid,
-  input  logic                   job_ready,
-  output spb_job_t               job,
-  output spb_prof_hdr_t          job_hdr,
-  output spb_prof_derived_t      job_derived,
-  output logic [LLR_CNT_W-1:0]   job_llrs,
-  output logic                   job_fail,
-  output spb_cause_e             job_cause,
-  output logic                   job_has_data,
+  output logic                              job_valid,
+  input  logic                              job_ready,
+  output spb_job_t                          job,
+  output spb_prof_hdr_t                     job_hdr,
+  output spb_prof_derived_t                 job_derived,
+  output logic              [LLR_CNT_W-1:0] job_llrs,
+  output logic                              job_fail,
+  output spb_cause_e                        job_cause,
+  output logic                              job_has_data,
 
   // Committed burst data
-  output logic                   buf_valid,
-  input  logic                   buf_ready,
-  output logic [AXIS_DW-1:0]     buf_data,
-  input  logic                   buf_last,
+  output logic               buf_valid,
+  input  logic               buf_ready,
+  output logic [AXIS_DW-1:0] buf_data,
+  input  logic               buf_last,
 
   // Job held here
-  input  logic                   abort_held,        // before job_valid only
-  output logic                   busy,
-  output logic [SEQ_W-1:0]       next_seq,
+  input  logic             abort_held,  // before job_valid only
+  output logic             busy,
+  output logic [SEQ_W-1:0] next_seq,
 
   // Events
-  output logic                   accepted,
-  output logic                   burst_error
+  output logic accepted,
+  output logic burst_error
 );
 
   localparam int BYTE_W = $clog2(LLRS_PER_BEAT);
   localparam int BEAT_W = LLR_CNT_W - BYTE_W;
 
-  typedef logic [BEAT_W-1:0]    beat_idx_t;
+  typedef logic [BEAT_W-1:0] beat_idx_t;
   typedef logic [LLR_CNT_W-1:0] count_t;
 
   localparam logic [FIELD_M_W-1:0] FIELD_GF256 = 4'd8;
@@ -308,19 +308,19 @@ module spb_burst_fe
   // Burst buffer
   // ---------------------------------------------------------------------------
   spb_burst_buf #(
-    .DEPTH (BUF_DEPTH)
+    .DEPTH(BUF_DEPTH)
   ) u_buf (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .wr_valid (store),
-    .wr_ready (buf_wr_ready),
-    .wr_data  (axis_in_tdata),
-    .wr_close (buf_wr_close),
-    .wr_drop  (buf_wr_drop),
-    .rd_valid (buf_valid),
-    .rd_ready (buf_ready),
-    .rd_data  (buf_data),
-    .rd_last  (buf_last)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .wr_valid(store),
+    .wr_ready(buf_wr_ready),
+    .wr_data (axis_in_tdata),
+    .wr_close(buf_wr_close),
+    .wr_drop (buf_wr_drop),
+    .rd_valid(buf_valid),
+    .rd_ready(buf_ready),
+    .rd_data (buf_data),
+    .rd_last (buf_last)
   );
 
 endmodule

@@ -6,55 +6,55 @@ module spb_c2v_write
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic                                         clk,
-  input  logic                                         rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Frames and slots
-  input  spb_frame_info_t [NUM_FRAMES-1:0]             frame_info,
-  input  logic            [NUM_DEC_SLOTS-1:0]          slot_start,
-  input  logic            [NUM_DEC_SLOTS-1:0]          slot_renew,
-  input  logic            [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] slot_next_seq,
-  input  logic            [NUM_DEC_SLOTS-1:0]          slot_busy,
-  input  logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
-  input  logic            [NUM_DEC_SLOTS-1:0]          slot_old_busy,
-  input  logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame,
+  input spb_frame_info_t [   NUM_FRAMES-1:0]              frame_info,
+  input logic            [NUM_DEC_SLOTS-1:0]              slot_start,
+  input logic            [NUM_DEC_SLOTS-1:0]              slot_renew,
+  input logic            [NUM_DEC_SLOTS-1:0][SEQ_G_W-1:0] slot_next_seq,
+  input logic            [NUM_DEC_SLOTS-1:0]              slot_busy,
+  input logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
+  input logic            [NUM_DEC_SLOTS-1:0]              slot_old_busy,
+  input logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame,
 
   // New C2V messages in the column domain
-  input  logic            [NUM_LANES-1:0]              c2v_valid,
-  output logic            [NUM_LANES-1:0]              c2v_ready,
-  input  spb_msg_t        [NUM_LANES-1:0]              c2v_msg,
-  input  spb_edge_tag_t   [NUM_LANES-1:0]              c2v_tag,
-  output logic            [NUM_LANES-1:0]              c2v_found,
+  input  logic          [NUM_LANES-1:0] c2v_valid,
+  output logic          [NUM_LANES-1:0] c2v_ready,
+  input  spb_msg_t      [NUM_LANES-1:0] c2v_msg,
+  input  spb_edge_tag_t [NUM_LANES-1:0] c2v_tag,
+  output logic          [NUM_LANES-1:0] c2v_found,
 
   // Lane write ports of the message memory
-  output logic            [NUM_LANES-1:0]              mem_wr_valid,
-  input  logic            [NUM_LANES-1:0]              mem_wr_ready,
-  output logic            [NUM_LANES-1:0][MSG_AW-1:0]  mem_wr_addr,
-  output spb_msg_word_t   [NUM_LANES-1:0]              mem_wr_data,
-  output logic            [NUM_LANES-1:0][WR_USER_W-1:0] mem_wr_user,
-  input  logic            [NUM_LANES-1:0][WR_USER_W-1:0] mem_wr_done_user,
+  output logic          [NUM_LANES-1:0]                mem_wr_valid,
+  input  logic          [NUM_LANES-1:0]                mem_wr_ready,
+  output logic          [NUM_LANES-1:0][   MSG_AW-1:0] mem_wr_addr,
+  output spb_msg_word_t [NUM_LANES-1:0]                mem_wr_data,
+  output logic          [NUM_LANES-1:0][WR_USER_W-1:0] mem_wr_user,
+  input  logic          [NUM_LANES-1:0][WR_USER_W-1:0] mem_wr_done_user,
 
   // Decisions
-  input  logic            [NUM_LANES-1:0][SYM_W-1:0]   dec_sym,
-  input  spb_edge_tag_t   [NUM_LANES-1:0]              dec_tag,
-  output logic            [NUM_LANES-1:0]              dec_found,
-  output logic            [NUM_LANES-1:0][SLOT_IDX_W-1:0] dec_slot,
-  output logic            [NUM_LANES-1:0][HOLD_W-1:0]  dec_hold,
-  output logic            [NUM_LANES-1:0][POS_W-1:0]   dec_pos,
-  output spb_hold_t       [NUM_LANES-1:0]              dec_data,
+  input  logic          [NUM_LANES-1:0][     SYM_W-1:0] dec_sym,
+  input  spb_edge_tag_t [NUM_LANES-1:0]                 dec_tag,
+  output logic          [NUM_LANES-1:0]                 dec_found,
+  output logic          [NUM_LANES-1:0][SLOT_IDX_W-1:0] dec_slot,
+  output logic          [NUM_LANES-1:0][    HOLD_W-1:0] dec_hold,
+  output logic          [NUM_LANES-1:0][     POS_W-1:0] dec_pos,
+  output spb_hold_t     [NUM_LANES-1:0]                 dec_data,
 
   // Row results
-  input  logic            [NUM_LANES-1:0][FRAME_W-1:0] row_frame,
-  input  logic            [NUM_LANES-1:0][LAYER_W-1:0] row_layer,
-  input  logic            [NUM_LANES-1:0][ITER_W-1:0]  row_iter,
-  output logic            [NUM_LANES-1:0]              row_found,
-  output logic            [NUM_LANES-1:0][SLOT_IDX_W-1:0] row_slot,
-  output logic            [NUM_LANES-1:0][HOLD_W-1:0]  row_hold,
+  input  logic [NUM_LANES-1:0][   FRAME_W-1:0] row_frame,
+  input  logic [NUM_LANES-1:0][   LAYER_W-1:0] row_layer,
+  input  logic [NUM_LANES-1:0][    ITER_W-1:0] row_iter,
+  output logic [NUM_LANES-1:0]                 row_found,
+  output logic [NUM_LANES-1:0][SLOT_IDX_W-1:0] row_slot,
+  output logic [NUM_LANES-1:0][    HOLD_W-1:0] row_hold,
 
   // Finished C2V writes
-  output logic            [NUM_LANES-1:0][SLOT_IDX_W-1:0] wr_slot,
-  output logic            [NUM_LANES-1:0][HOLD_W-1:0]  wr_hold,
-  output logic            [NUM_LANES-1:0]              wr_last
+  output logic [NUM_LANES-1:0][SLOT_IDX_W-1:0] wr_slot,
+  output logic [NUM_LANES-1:0][    HOLD_W-1:0] wr_hold,
+  output logic [NUM_LANES-1:0]                 wr_last
 );
 
   // ---------------------------------------------------------------------------
@@ -66,11 +66,10 @@ module spb_c2v_write
     logic [SLOT_IDX_W-1:0] slot;
   } slot_match_t;
 
-  function automatic slot_match_t slot_of(input logic [FRAME_W-1:0] frame,
-                                          input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] frames,
-                                          input logic [NUM_DEC_SLOTS-1:0] busy,
-                                          input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] old_frames,
-                                          input logic [NUM_DEC_SLOTS-1:0] old_busy);
+  function automatic slot_match_t slot_of(
+      input logic [FRAME_W-1:0] frame, input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] frames,
+      input logic [NUM_DEC_SLOTS-1:0] busy, input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] old_frames,
+      input logic [NUM_DEC_SLOTS-1:0] old_busy);
     slot_match_t match;
     match = '0;
     for (int s = 0; s < NUM_DEC_SLOTS; s++) begin

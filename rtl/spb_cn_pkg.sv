@@ -9,7 +9,7 @@ package spb_cn_pkg;
   // ---------------------------------------------------------------------------
   // Sorter cell of the check engine
   // ---------------------------------------------------------------------------
-  localparam int ECN_CELLS   = NM_MAX;
+  localparam int ECN_CELLS = NM_MAX;
   localparam int ECN_INDEX_W = $clog2(NM_MAX);
 
   // Cycles from the pick of a step in the FB unit to its load into a sorter
@@ -32,16 +32,16 @@ package spb_cn_pkg;
   // ---------------------------------------------------------------------------
   // Forward-backward unit
   // ---------------------------------------------------------------------------
-  localparam int FB_ENGINES   = ECN_PER_LANE;
-  localparam int FB_ENGINE_W  = $clog2(FB_ENGINES);
-  localparam int FB_CHAIN_MAX = ROW_DEG_MAX - 2;          // F, B and V messages per kind
+  localparam int FB_ENGINES = ECN_PER_LANE;
+  localparam int FB_ENGINE_W = $clog2(FB_ENGINES);
+  localparam int FB_CHAIN_MAX = ROW_DEG_MAX - 2;  // F, B and V messages per kind
   localparam int FB_STEPS_MAX = 3 * FB_CHAIN_MAX;
-  localparam int FB_STEP_W    = $clog2(FB_STEPS_MAX + 1);
-  localparam int FB_INDEX_W   = DEG_W;                    // index within a kind, 0 to 11
+  localparam int FB_STEP_W = $clog2(FB_STEPS_MAX + 1);
+  localparam int FB_INDEX_W = DEG_W;  // index within a kind, 0 to 11
 
   // Rows in flight and edge tags of one unit
-  localparam int FB_ROWS      = 8;
-  localparam int FB_TAGS      = 32;
+  localparam int FB_ROWS = 8;
+  localparam int FB_TAGS = 32;
 
   // U: row input, F and B: forward and backward partial, V: middle output
   typedef enum logic [1:0] {
@@ -58,11 +58,11 @@ package spb_cn_pkg;
 
   // Each row in flight owns a fixed region of FB_MARKS words in every bank of
   // the message store, addressed by row and index
-  localparam int FB_ROW_W     = $clog2(FB_ROWS);
-  localparam int FB_KINDS     = 4;
-  localparam int FB_MARKS     = 1 << FB_INDEX_W;
-  localparam int FB_ADDR_W    = FB_ROW_W + FB_INDEX_W;
-  localparam int FB_DEPTH     = FB_ROWS * FB_MARKS;
+  localparam int FB_ROW_W = $clog2(FB_ROWS);
+  localparam int FB_KINDS = 4;
+  localparam int FB_MARKS = 1 << FB_INDEX_W;
+  localparam int FB_ADDR_W = FB_ROW_W + FB_INDEX_W;
+  localparam int FB_DEPTH = FB_ROWS * FB_MARKS;
 
   // Message of a row in flight, and the tag a step carries through its engine
   typedef struct packed {

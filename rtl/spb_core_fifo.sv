@@ -6,22 +6,22 @@ module spb_core_fifo #(
   parameter type T     = logic [7:0],
   parameter int  DEPTH = 4
 ) (
-  input  logic          clk,
-  input  logic          rst_n,
-  input  logic          clear,
+  input logic clk,
+  input logic rst_n,
+  input logic clear,
 
-  input  logic          push_valid,
-  output logic          push_ready,
-  input  T              push_data,
+  input  logic push_valid,
+  output logic push_ready,
+  input  T     push_data,
 
-  output logic          pop_valid,
-  input  logic          pop_ready,
-  output T              pop_data
+  output logic pop_valid,
+  input  logic pop_ready,
+  output T     pop_data
 );
 
-  localparam int            PW       = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int            CW       = $clog2(DEPTH + 1);
-  localparam logic [CW-1:0] FULL     = CW'(DEPTH);
+  localparam int PW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int CW = $clog2(DEPTH + 1);
+  localparam logic [CW-1:0] FULL = CW'(DEPTH);
   localparam logic [PW-1:0] LAST_PTR = PW'(DEPTH - 1);
 
   T              store [DEPTH];

@@ -5,11 +5,11 @@
 module spb_core_fork #(
   parameter int N = 2
 ) (
-  input  logic         clk,
-  input  logic         rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic         in_valid,
-  output logic         in_ready,
+  input  logic in_valid,
+  output logic in_ready,
 
   output logic [N-1:0] out_valid,
   input  logic [N-1:0] out_ready

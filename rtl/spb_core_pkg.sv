@@ -9,22 +9,22 @@ package spb_core_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int LANE_W      = $clog2(NUM_LANES);
-  localparam int SLOT_IDX_W  = $clog2(NUM_DEC_SLOTS);
-  localparam int HOLD_SLOTS  = 2 * DEP_DEPTH;              // layers of a slot not yet retired
-  localparam int HOLD_W      = $clog2(HOLD_SLOTS);
-  localparam int SIB_MAX     = COL_DEG_MAX - 1;
-  localparam int SIB_CNT_W   = $clog2(COL_DEG_MAX);
-  localparam int SEQ_G_W     = 16;                         // global layer sequence
-  localparam int POS_W       = 4;                          // edge position in a row
-  localparam int HOLD_AW     = HOLD_W + POS_W;             // decision hold address
+  localparam int LANE_W = $clog2(NUM_LANES);
+  localparam int SLOT_IDX_W = $clog2(NUM_DEC_SLOTS);
+  localparam int HOLD_SLOTS = 2 * DEP_DEPTH;  // layers of a slot not yet retired
+  localparam int HOLD_W = $clog2(HOLD_SLOTS);
+  localparam int SIB_MAX = COL_DEG_MAX - 1;
+  localparam int SIB_CNT_W = $clog2(COL_DEG_MAX);
+  localparam int SEQ_G_W = 16;  // global layer sequence
+  localparam int POS_W = 4;  // edge position in a row
+  localparam int HOLD_AW = HOLD_W + POS_W;  // decision hold address
   localparam int LAYER_EDGE_W = $clog2(NUM_LANES * ROW_DEG_MAX + 1);
-  localparam int ROWS_W      = $clog2(NUM_LANES + 1);
-  localparam int PAGE_CNT_W  = MSG_PAGE_W + 1;
-  localparam int DBUF_BANKS  = 8;                          // decision buffer, column mod 8
+  localparam int ROWS_W = $clog2(NUM_LANES + 1);
+  localparam int PAGE_CNT_W = MSG_PAGE_W + 1;
+  localparam int DBUF_BANKS = 8;  // decision buffer, column mod 8
   localparam int DBUF_BANK_W = $clog2(DBUF_BANKS);
-  localparam int DBUF_AW     = COL_W - DBUF_BANK_W;
-  localparam int WR_USER_W   = SLOT_IDX_W + HOLD_W + 1;    // C2V write: slot, hold, last word
+  localparam int DBUF_AW = COL_W - DBUF_BANK_W;
+  localparam int WR_USER_W = SLOT_IDX_W + HOLD_W + 1;  // C2V write: slot, hold, last word
 
   // ---------------------------------------------------------------------------
   // Frame record held by the frame table
@@ -88,16 +88,15 @@ package spb_core_pkg;
     spb_msg_word_t word;
     word = '0;
     for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
-      word[k*ENTRY_W +: ENTRY_W] = upper ? msg.entry[ENTRIES_PER_WORD + k] : msg.entry[k];
+      word[k*ENTRY_W+:ENTRY_W] = upper ? msg.entry[ENTRIES_PER_WORD+k] : msg.entry[k];
     end
-    word[ENTRIES_PER_WORD*ENTRY_W +: COST_W] = msg.comp;
+    word[ENTRIES_PER_WORD*ENTRY_W+:COST_W] = msg.comp;
     return word;
   endfunction
 
   // Word address of message index in a frame area, one or two words each
-  function automatic logic [MSG_AW-1:0] msg_addr(input logic [MSG_AW-1:0] base,
-                                                 input logic [EDGE_W-1:0] index,
-                                                 input logic              wide);
+  function automatic logic [MSG_AW-1:0] msg_addr(input logic [MSG_AW-1:0] base, input logic [EDGE_W-1:0] index,
+                                                 input logic wide);
     logic [MSG_AW-1:0] offset;
     offset = wide ? {index, 1'b0} : {1'b0, index};
     return base + offset;
@@ -105,8 +104,7 @@ package spb_core_pkg;
 
   // Global layer sequence modulo HOLD_SLOTS, (iter.L + layer) mod 8, from the
   // low bits of the iteration, the layer and the layer count
-  function automatic logic [HOLD_W-1:0] hold_index(input logic [HOLD_W-1:0] iter,
-                                                   input logic [HOLD_W-1:0] layer,
+  function automatic logic [HOLD_W-1:0] hold_index(input logic [HOLD_W-1:0] iter, input logic [HOLD_W-1:0] layer,
                                                    input logic [HOLD_W-1:0] layers);
     logic [HOLD_W-1:0] product;
     product = iter * layers;

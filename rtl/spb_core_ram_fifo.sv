@@ -6,24 +6,24 @@ module spb_core_ram_fifo #(
   parameter type T     = logic [7:0],
   parameter int  DEPTH = 8
 ) (
-  input  logic          clk,
-  input  logic          rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic          push_valid,
-  output logic          push_ready,
-  input  T              push_data,
+  input  logic push_valid,
+  output logic push_ready,
+  input  T     push_data,
 
-  output logic          pop_valid,
-  input  logic          pop_ready,
-  output T              pop_data
+  output logic pop_valid,
+  input  logic pop_ready,
+  output T     pop_data
 );
 
-  localparam int            PW        = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int            CW        = $clog2(DEPTH + 1);
-  localparam int            HEAD_SLOTS = 2;
-  localparam logic [CW-1:0] FULL      = CW'(DEPTH);
-  localparam logic [PW-1:0] LAST_PTR  = PW'(DEPTH - 1);
-  localparam logic [1:0]    HEAD_FULL = 2'(HEAD_SLOTS);
+  localparam int PW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int CW = $clog2(DEPTH + 1);
+  localparam int HEAD_SLOTS = 2;
+  localparam logic [CW-1:0] FULL = CW'(DEPTH);
+  localparam logic [PW-1:0] LAST_PTR = PW'(DEPTH - 1);
+  localparam logic [1:0] HEAD_FULL = 2'(HEAD_SLOTS);
 
   function automatic logic [PW-1:0] next_ptr(input logic [PW-1:0] ptr);
     if (ptr == LAST_PTR) begin
@@ -86,16 +86,16 @@ module spb_core_ram_fifo #(
   T ram_rd_data;
 
   spb_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH ($bits(T))
+    .DEPTH(DEPTH),
+    .WIDTH($bits(T))
   ) u_ram (
-    .clk     (clk),
-    .rd_req  (ram_read),
-    .rd_addr (ram_head_q),
-    .rd_data (ram_rd_data),
-    .wr_req  (push_ram),
-    .wr_addr (ram_tail_q),
-    .wr_data (push_data)
+    .clk    (clk),
+    .rd_req (ram_read),
+    .rd_addr(ram_head_q),
+    .rd_data(ram_rd_data),
+    .wr_req (push_ram),
+    .wr_addr(ram_tail_q),
+    .wr_data(push_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -108,18 +108,18 @@ module spb_core_ram_fifo #(
   assign head_data = read_pending_q ? ram_rd_data : push_data;
 
   spb_core_fifo #(
-    .T     (T),
-    .DEPTH (HEAD_SLOTS)
+    .T    (T),
+    .DEPTH(HEAD_SLOTS)
   ) u_head (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (1'b0),
-    .push_valid (head_push),
-    .push_ready (head_ready),
-    .push_data  (head_data),
-    .pop_valid  (pop_valid),
-    .pop_ready  (pop_ready),
-    .pop_data   (pop_data)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (1'b0),
+    .push_valid(head_push),
+    .push_ready(head_ready),
+    .push_data (head_data),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .pop_data  (pop_data)
   );
 
   assign head_count = 2'(pop_valid) + 2'(!head_ready);

@@ -6,27 +6,27 @@ module spb_dec_buf
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic                                                  clk,
+  input logic clk,
 
   // Initial decisions from the former
-  input  logic                                                  former_we,
-  input  logic [FRAME_W-1:0]                                    former_frame,
-  input  logic [COL_W-1:0]                                      former_col,
-  input  logic [SYM_W-1:0]                                      former_sym,
+  input logic               former_we,
+  input logic [FRAME_W-1:0] former_frame,
+  input logic [  COL_W-1:0] former_col,
+  input logic [  SYM_W-1:0] former_sym,
 
   // Retirement, one port per decoding slot
-  input  logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0]                 slot_frame,
+  input  logic [NUM_DEC_SLOTS-1:0][   FRAME_W-1:0]              slot_frame,
   input  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0]              ret_req,
   input  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0]              ret_we,
   input  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][DBUF_AW-1:0] ret_addr,
-  input  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][SYM_W-1:0]   ret_wdata,
-  output logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][SYM_W-1:0]   ret_rdata,
+  input  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][  SYM_W-1:0] ret_wdata,
+  output logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][  SYM_W-1:0] ret_rdata,
 
   // Output, eight consecutive columns per read
-  input  logic                                                  out_req,
-  input  logic [FRAME_W-1:0]                                    out_frame,
-  input  logic [DBUF_AW-1:0]                                    out_addr,
-  output logic [DBUF_BANKS-1:0][SYM_W-1:0]                      out_rdata
+  input  logic                             out_req,
+  input  logic [   FRAME_W-1:0]            out_frame,
+  input  logic [   DBUF_AW-1:0]            out_addr,
+  output logic [DBUF_BANKS-1:0][SYM_W-1:0] out_rdata
 );
 
   logic [NUM_FRAMES-1:0][DBUF_BANKS-1:0][SYM_W-1:0] rdata;
@@ -72,15 +72,15 @@ module spb_dec_buf
       end
 
       spb_ram #(
-        .DEPTH (1 << DBUF_AW),
-        .WIDTH (SYM_W)
+        .DEPTH(1 << DBUF_AW),
+        .WIDTH(SYM_W)
       ) u_ram (
-        .clk   (clk),
-        .req   (req),
-        .we    (we),
-        .addr  (addr),
-        .wdata (wdata),
-        .rdata (rdata[f][b])
+        .clk  (clk),
+        .req  (req),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata[f][b])
       );
     end
   end

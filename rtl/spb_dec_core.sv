@@ -8,54 +8,54 @@ module spb_dec_core
 #(
   parameter int DQ_DEPTH = 32
 ) (
-  input  logic                                          clk,
-  input  logic                                          rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Jobs in acceptance order
-  input  logic                                          job_valid,
-  output logic                                          job_ready,
-  input  spb_job_t                                      job,
-  input  spb_prof_hdr_t                                 job_hdr,
-  input  spb_prof_derived_t                             job_der,
+  input  logic              job_valid,
+  output logic              job_ready,
+  input  spb_job_t          job,
+  input  spb_prof_hdr_t     job_hdr,
+  input  spb_prof_derived_t job_der,
 
   // Combined LLRs of the job at the head of staging
-  input  logic                                          llr_valid,
-  output logic                                          llr_ready,
-  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0]           llr_data,
-  input  logic                                          llr_last,
-  input  logic                                          llr_abort,
-  input  spb_cause_e                                    llr_cause,
+  input  logic                                      llr_valid,
+  output logic                                      llr_ready,
+  input  logic       [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr_data,
+  input  logic                                      llr_last,
+  input  logic                                      llr_abort,
+  input  spb_cause_e                                llr_cause,
 
   // Edge-table read ports, one per decoding slot
-  output logic           [NUM_DEC_SLOTS-1:0]            et_req_valid,
-  input  logic           [NUM_DEC_SLOTS-1:0]            et_req_ready,
-  output logic           [NUM_DEC_SLOTS-1:0][COPY_W-1:0] et_req_copy,
+  output logic           [NUM_DEC_SLOTS-1:0]              et_req_valid,
+  input  logic           [NUM_DEC_SLOTS-1:0]              et_req_ready,
+  output logic           [NUM_DEC_SLOTS-1:0][ COPY_W-1:0] et_req_copy,
   output logic           [NUM_DEC_SLOTS-1:0][ETAB_AW-1:0] et_req_addr,
-  input  logic           [NUM_DEC_SLOTS-1:0]            et_rsp_valid,
-  input  spb_etab_word_t [NUM_DEC_SLOTS-1:0]            et_rsp_data,
+  input  logic           [NUM_DEC_SLOTS-1:0]              et_rsp_valid,
+  input  spb_etab_word_t [NUM_DEC_SLOTS-1:0]              et_rsp_data,
 
   // Copy release at the end of decoding
-  output logic                                          rel_valid,
-  output logic [COPY_W-1:0]                             rel_copy,
+  output logic              rel_valid,
+  output logic [COPY_W-1:0] rel_copy,
 
   // Software abort by sequence number
-  input  logic                                          abort_valid,
-  input  logic [SEQ_W-1:0]                              abort_seq,
+  input logic             abort_valid,
+  input logic [SEQ_W-1:0] abort_seq,
 
   // Result record in acceptance order
-  output logic                                          res_valid,
-  input  logic                                          res_ready,
-  output spb_job_t                                      res_job,
-  output spb_status_e                                   res_status,
-  output logic [ITER_W-1:0]                             res_iters,
-  output spb_cause_e                                    res_cause,
-  output logic [LLR_CNT_W-1:0]                          res_info_bits,
+  output logic                        res_valid,
+  input  logic                        res_ready,
+  output spb_job_t                    res_job,
+  output spb_status_e                 res_status,
+  output logic        [   ITER_W-1:0] res_iters,
+  output spb_cause_e                  res_cause,
+  output logic        [LLR_CNT_W-1:0] res_info_bits,
 
   // Information bits of converged and failed frames
-  output logic                                          bits_valid,
-  input  logic                                          bits_ready,
-  output logic [AXIS_DW-1:0]                            bits_data,
-  output logic                                          bits_last
+  output logic               bits_valid,
+  input  logic               bits_ready,
+  output logic [AXIS_DW-1:0] bits_data,
+  output logic               bits_last
 );
 
   localparam int NUM_WR = NUM_LANES + 1;
@@ -92,38 +92,38 @@ module spb_dec_core
   logic               inv_last;
 
   spb_sym_former u_former (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .frame_valid   (former_valid),
-    .frame_ready   (former_ready),
-    .frame_id      (former_frame),
-    .frame_gf256   (former_gf256),
-    .frame_poly    (former_poly),
-    .frame_nm      (former_nm),
-    .frame_offset  (former_offset),
-    .frame_n       (former_n),
-    .llr_valid     (llr_valid),
-    .llr_ready     (llr_ready),
-    .llr_data      (llr_data),
-    .llr_last      (llr_last),
-    .llr_abort     (llr_abort),
-    .inv_valid     (inv_valid),
-    .inv_ready     (inv_ready),
-    .inv_frame     (inv_frame),
-    .inv_sym       (inv_sym),
-    .inv_value     (inv_value),
-    .inv_last      (inv_last),
-    .msg_valid     (chan_valid),
-    .msg_ready     (chan_ready),
-    .msg_frame     (chan_frame),
-    .msg_col       (chan_col),
-    .msg_data      (chan_msg),
-    .msg_best      (chan_best),
-    .done_valid    (fdone_valid),
-    .done_ready    (fdone_ready),
-    .done_frame    (fdone_frame),
-    .done_abort    (fdone_abort),
-    .done_bad_poly (fdone_bad_poly)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .frame_valid  (former_valid),
+    .frame_ready  (former_ready),
+    .frame_id     (former_frame),
+    .frame_gf256  (former_gf256),
+    .frame_poly   (former_poly),
+    .frame_nm     (former_nm),
+    .frame_offset (former_offset),
+    .frame_n      (former_n),
+    .llr_valid    (llr_valid),
+    .llr_ready    (llr_ready),
+    .llr_data     (llr_data),
+    .llr_last     (llr_last),
+    .llr_abort    (llr_abort),
+    .inv_valid    (inv_valid),
+    .inv_ready    (inv_ready),
+    .inv_frame    (inv_frame),
+    .inv_sym      (inv_sym),
+    .inv_value    (inv_value),
+    .inv_last     (inv_last),
+    .msg_valid    (chan_valid),
+    .msg_ready    (chan_ready),
+    .msg_frame    (chan_frame),
+    .msg_col      (chan_col),
+    .msg_data     (chan_msg),
+    .msg_best     (chan_best),
+    .done_valid   (fdone_valid),
+    .done_ready   (fdone_ready),
+    .done_frame   (fdone_frame),
+    .done_abort   (fdone_abort),
+    .done_bad_poly(fdone_bad_poly)
   );
 
   // ---------------------------------------------------------------------------
@@ -168,122 +168,122 @@ module spb_dec_core
   spb_frame_info_t [NUM_FRAMES-1:0]              frame_info;
 
   spb_layer_sched u_sched (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .job_valid        (job_valid),
-    .job_ready        (job_ready),
-    .job              (job),
-    .job_hdr          (job_hdr),
-    .job_der          (job_der),
-    .abort_valid      (abort_valid),
-    .abort_seq        (abort_seq),
-    .llr_fire         (llr_valid && llr_ready),
-    .llr_end          (llr_last || llr_abort),
-    .llr_abort        (llr_abort),
-    .llr_cause        (llr_cause),
-    .former_valid     (former_valid),
-    .former_ready     (former_ready),
-    .former_frame     (former_frame),
-    .former_gf256     (former_gf256),
-    .former_poly      (former_poly),
-    .former_nm        (former_nm),
-    .former_offset    (former_offset),
-    .former_n         (former_n),
-    .inv_valid        (inv_valid),
-    .inv_ready        (inv_ready),
-    .inv_frame        (inv_frame),
-    .inv_sym          (inv_sym),
-    .inv_value        (inv_value),
-    .chan_valid       (chan_valid),
-    .chan_ready       (chan_ready),
-    .chan_frame       (chan_frame),
-    .chan_col         (chan_col),
-    .chan_msg         (chan_msg),
-    .chan_best        (chan_best),
-    .fdone_valid      (fdone_valid),
-    .fdone_ready      (fdone_ready),
-    .fdone_frame      (fdone_frame),
-    .fdone_abort      (fdone_abort),
-    .fdone_bad_poly   (fdone_bad_poly),
-    .et_req_valid     (et_req_valid),
-    .et_req_ready     (et_req_ready),
-    .et_req_copy      (et_req_copy),
-    .et_req_addr      (et_req_addr),
-    .et_rsp_valid     (et_rsp_valid),
-    .et_rsp_data      (et_rsp_data),
-    .rel_valid        (rel_valid),
-    .rel_copy         (rel_copy),
-    .mem_rd_valid     (mem_rd_valid),
-    .mem_rd_ready     (mem_rd_ready),
-    .mem_rd_addr      (mem_rd_addr),
-    .mem_rsp_valid    (mem_rsp_valid),
-    .mem_rsp_ready    (mem_rsp_ready),
-    .mem_rsp_data     (mem_rsp_data),
-    .mem_wr_valid     (mem_wr_valid),
-    .mem_wr_ready     (mem_wr_ready),
-    .mem_wr_addr      (mem_wr_addr),
-    .mem_wr_data      (mem_wr_data),
-    .mem_wr_user      (mem_wr_user),
-    .mem_wr_done      (mem_wr_done),
-    .mem_wr_done_user (mem_wr_done_user),
-    .vn_valid         (vn_valid),
-    .vn_ready         (vn_ready),
-    .vn_channel       (vn_channel),
-    .vn_sibling       (vn_sibling),
-    .vn_count         (vn_count),
-    .vn_cfg           (vn_cfg),
-    .vn_tag           (vn_tag),
-    .c2v_valid        (c2v_valid),
-    .c2v_ready        (c2v_ready),
-    .c2v_msg          (c2v_msg),
-    .c2v_tag          (c2v_tag),
-    .dec_valid        (dec_valid),
-    .dec_ready        (dec_ready),
-    .dec_sym          (dec_sym),
-    .dec_tag          (dec_tag),
-    .row_valid        (row_valid),
-    .row_ready        (row_ready),
-    .row_satisfied    (row_satisfied),
-    .row_frame        (row_frame),
-    .row_layer        (row_layer),
-    .row_iter         (row_iter),
-    .frame_info       (frame_info),
-    .res_valid        (res_valid),
-    .res_ready        (res_ready),
-    .res_job          (res_job),
-    .res_status       (res_status),
-    .res_iters        (res_iters),
-    .res_cause        (res_cause),
-    .res_info_bits    (res_info_bits),
-    .bits_valid       (bits_valid),
-    .bits_ready       (bits_ready),
-    .bits_data        (bits_data),
-    .bits_last        (bits_last)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_valid       (job_valid),
+    .job_ready       (job_ready),
+    .job             (job),
+    .job_hdr         (job_hdr),
+    .job_der         (job_der),
+    .abort_valid     (abort_valid),
+    .abort_seq       (abort_seq),
+    .llr_fire        (llr_valid && llr_ready),
+    .llr_end         (llr_last || llr_abort),
+    .llr_abort       (llr_abort),
+    .llr_cause       (llr_cause),
+    .former_valid    (former_valid),
+    .former_ready    (former_ready),
+    .former_frame    (former_frame),
+    .former_gf256    (former_gf256),
+    .former_poly     (former_poly),
+    .former_nm       (former_nm),
+    .former_offset   (former_offset),
+    .former_n        (former_n),
+    .inv_valid       (inv_valid),
+    .inv_ready       (inv_ready),
+    .inv_frame       (inv_frame),
+    .inv_sym         (inv_sym),
+    .inv_value       (inv_value),
+    .chan_valid      (chan_valid),
+    .chan_ready      (chan_ready),
+    .chan_frame      (chan_frame),
+    .chan_col        (chan_col),
+    .chan_msg        (chan_msg),
+    .chan_best       (chan_best),
+    .fdone_valid     (fdone_valid),
+    .fdone_ready     (fdone_ready),
+    .fdone_frame     (fdone_frame),
+    .fdone_abort     (fdone_abort),
+    .fdone_bad_poly  (fdone_bad_poly),
+    .et_req_valid    (et_req_valid),
+    .et_req_ready    (et_req_ready),
+    .et_req_copy     (et_req_copy),
+    .et_req_addr     (et_req_addr),
+    .et_rsp_valid    (et_rsp_valid),
+    .et_rsp_data     (et_rsp_data),
+    .rel_valid       (rel_valid),
+    .rel_copy        (rel_copy),
+    .mem_rd_valid    (mem_rd_valid),
+    .mem_rd_ready    (mem_rd_ready),
+    .mem_rd_addr     (mem_rd_addr),
+    .mem_rsp_valid   (mem_rsp_valid),
+    .mem_rsp_ready   (mem_rsp_ready),
+    .mem_rsp_data    (mem_rsp_data),
+    .mem_wr_valid    (mem_wr_valid),
+    .mem_wr_ready    (mem_wr_ready),
+    .mem_wr_addr     (mem_wr_addr),
+    .mem_wr_data     (mem_wr_data),
+    .mem_wr_user     (mem_wr_user),
+    .mem_wr_done     (mem_wr_done),
+    .mem_wr_done_user(mem_wr_done_user),
+    .vn_valid        (vn_valid),
+    .vn_ready        (vn_ready),
+    .vn_channel      (vn_channel),
+    .vn_sibling      (vn_sibling),
+    .vn_count        (vn_count),
+    .vn_cfg          (vn_cfg),
+    .vn_tag          (vn_tag),
+    .c2v_valid       (c2v_valid),
+    .c2v_ready       (c2v_ready),
+    .c2v_msg         (c2v_msg),
+    .c2v_tag         (c2v_tag),
+    .dec_valid       (dec_valid),
+    .dec_ready       (dec_ready),
+    .dec_sym         (dec_sym),
+    .dec_tag         (dec_tag),
+    .row_valid       (row_valid),
+    .row_ready       (row_ready),
+    .row_satisfied   (row_satisfied),
+    .row_frame       (row_frame),
+    .row_layer       (row_layer),
+    .row_iter        (row_iter),
+    .frame_info      (frame_info),
+    .res_valid       (res_valid),
+    .res_ready       (res_ready),
+    .res_job         (res_job),
+    .res_status      (res_status),
+    .res_iters       (res_iters),
+    .res_cause       (res_cause),
+    .res_info_bits   (res_info_bits),
+    .bits_valid      (bits_valid),
+    .bits_ready      (bits_ready),
+    .bits_data       (bits_data),
+    .bits_last       (bits_last)
   );
 
   // ---------------------------------------------------------------------------
   // Message memory
   // ---------------------------------------------------------------------------
   spb_msg_mem #(
-    .NUM_RD    (NUM_LANES),
-    .NUM_WR    (NUM_WR),
-    .WR_USER_W (WR_USER_W)
+    .NUM_RD   (NUM_LANES),
+    .NUM_WR   (NUM_WR),
+    .WR_USER_W(WR_USER_W)
   ) u_mem (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rd_req_valid (mem_rd_valid),
-    .rd_req_ready (mem_rd_ready),
-    .rd_req_addr  (mem_rd_addr),
-    .rd_rsp_valid (mem_rsp_valid),
-    .rd_rsp_ready (mem_rsp_ready),
-    .rd_rsp_data  (mem_rsp_data),
-    .wr_req_valid (mem_wr_valid),
-    .wr_req_ready (mem_wr_ready),
-    .wr_req_addr  (mem_wr_addr),
-    .wr_req_data  (mem_wr_data),
-    .wr_req_user  (mem_wr_user),
-    .wr_done      (mem_wr_done),
-    .wr_done_user (mem_wr_done_user)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rd_req_valid(mem_rd_valid),
+    .rd_req_ready(mem_rd_ready),
+    .rd_req_addr (mem_rd_addr),
+    .rd_rsp_valid(mem_rsp_valid),
+    .rd_rsp_ready(mem_rsp_ready),
+    .rd_rsp_data (mem_rsp_data),
+    .wr_req_valid(mem_wr_valid),
+    .wr_req_ready(mem_wr_ready),
+    .wr_req_addr (mem_wr_addr),
+    .wr_req_data (mem_wr_data),
+    .wr_req_user (mem_wr_user),
+    .wr_done     (mem_wr_done),
+    .wr_done_user(mem_wr_done_user)
   );
 
   // ---------------------------------------------------------------------------
@@ -321,31 +321,31 @@ module spb_dec_core
     logic [1:0]    u_fork_ready;
 
     spb_vn_unit u_vn (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (vn_valid[l]),
-      .in_ready   (vn_ready[l]),
-      .in_channel (vn_channel[l]),
-      .in_sibling (vn_sibling[l]),
-      .in_count   (vn_count[l]),
-      .in_cfg     (vn_cfg[l]),
-      .in_tag     (vn_tag[l]),
-      .out_valid  (u_valid),
-      .out_ready  (u_ready),
-      .out_msg    (u_msg),
-      .out_tag    (u_tag)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (vn_valid[l]),
+      .in_ready  (vn_ready[l]),
+      .in_channel(vn_channel[l]),
+      .in_sibling(vn_sibling[l]),
+      .in_count  (vn_count[l]),
+      .in_cfg    (vn_cfg[l]),
+      .in_tag    (vn_tag[l]),
+      .out_valid (u_valid),
+      .out_ready (u_ready),
+      .out_msg   (u_msg),
+      .out_tag   (u_tag)
     );
 
     // U goes to the multiply and waits in the decision queue
     spb_core_fork #(
-      .N (2)
+      .N(2)
     ) u_u_fork (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (u_valid),
-      .in_ready  (u_ready),
-      .out_valid (u_fork_valid),
-      .out_ready (u_fork_ready)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (u_valid),
+      .in_ready (u_ready),
+      .out_valid(u_fork_valid),
+      .out_ready(u_fork_ready)
     );
 
     // Decision queue in RAM, U entries and compensation
@@ -354,17 +354,17 @@ module spb_dec_core
     spb_msg_t dq_msg;
 
     spb_core_ram_fifo #(
-      .T     (spb_msg_t),
-      .DEPTH (DQ_DEPTH)
+      .T    (spb_msg_t),
+      .DEPTH(DQ_DEPTH)
     ) u_decision_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_valid (u_fork_valid[1]),
-      .push_ready (u_fork_ready[1]),
-      .push_data  (u_msg),
-      .pop_valid  (dq_valid),
-      .pop_ready  (dq_pop),
-      .pop_data   (dq_msg)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(u_fork_valid[1]),
+      .push_ready(u_fork_ready[1]),
+      .push_data (u_msg),
+      .pop_valid (dq_valid),
+      .pop_ready (dq_pop),
+      .pop_data  (dq_msg)
     );
 
     // Multiply before the check node
@@ -375,19 +375,19 @@ module spb_dec_core
     assign u_poly  = frame_info[u_tag.frame].cfg.poly;
 
     spb_gf_perm u_mul (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (u_fork_valid[0]),
-      .in_ready  (u_fork_ready[0]),
-      .in_msg    (u_msg),
-      .in_coef   (u_tag.coef),
-      .in_gf256  (u_gf256),
-      .in_poly   (u_poly),
-      .in_tag    (u_tag),
-      .out_valid (cn_in_valid[l]),
-      .out_ready (cn_in_ready[l]),
-      .out_msg   (cn_in_msg[l]),
-      .out_tag   (cn_in_tag[l])
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (u_fork_valid[0]),
+      .in_ready (u_fork_ready[0]),
+      .in_msg   (u_msg),
+      .in_coef  (u_tag.coef),
+      .in_gf256 (u_gf256),
+      .in_poly  (u_poly),
+      .in_tag   (u_tag),
+      .out_valid(cn_in_valid[l]),
+      .out_ready(cn_in_ready[l]),
+      .out_msg  (cn_in_msg[l]),
+      .out_tag  (cn_in_tag[l])
     );
 
     assign cn_in_cfg[l] = engine_cfg[cn_in_tag[l].frame];
@@ -406,31 +406,31 @@ module spb_dec_core
     assign v_poly  = frame_info[cn_out_tag[l].frame].cfg.poly;
 
     spb_gf_perm u_div (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (cn_out_valid[l]),
-      .in_ready  (cn_out_ready[l]),
-      .in_msg    (cn_out_msg[l]),
-      .in_coef   (cn_out_tag[l].coef_inv),
-      .in_gf256  (v_gf256),
-      .in_poly   (v_poly),
-      .in_tag    (cn_out_tag[l]),
-      .out_valid (v_valid),
-      .out_ready (v_ready),
-      .out_msg   (v_msg),
-      .out_tag   (v_tag)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cn_out_valid[l]),
+      .in_ready (cn_out_ready[l]),
+      .in_msg   (cn_out_msg[l]),
+      .in_coef  (cn_out_tag[l].coef_inv),
+      .in_gf256 (v_gf256),
+      .in_poly  (v_poly),
+      .in_tag   (cn_out_tag[l]),
+      .out_valid(v_valid),
+      .out_ready(v_ready),
+      .out_msg  (v_msg),
+      .out_tag  (v_tag)
     );
 
     // C2V goes to the message memory and, with U, to the decision
     spb_core_fork #(
-      .N (2)
+      .N(2)
     ) u_v_fork (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (v_valid),
-      .in_ready  (v_ready),
-      .out_valid (v_fork_valid),
-      .out_ready (v_fork_ready)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (v_valid),
+      .in_ready (v_ready),
+      .out_valid(v_fork_valid),
+      .out_ready(v_fork_ready)
     );
 
     assign c2v_valid[l]    = v_fork_valid[0];
@@ -452,30 +452,30 @@ module spb_dec_core
     assign dq_pop          = d_in_valid && d_in_ready;
 
     spb_decision u_decision (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (d_in_valid),
-      .in_ready  (d_in_ready),
-      .in_u      (dq_msg),
-      .in_c2v    (v_msg),
-      .in_cfg    (engine_cfg[v_tag.frame]),
-      .in_tag    (v_tag),
-      .out_valid (d_valid),
-      .out_ready (d_ready),
-      .out_sym   (d_sym),
-      .out_tag   (d_tag)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (d_in_valid),
+      .in_ready (d_in_ready),
+      .in_u     (dq_msg),
+      .in_c2v   (v_msg),
+      .in_cfg   (engine_cfg[v_tag.frame]),
+      .in_tag   (v_tag),
+      .out_valid(d_valid),
+      .out_ready(d_ready),
+      .out_sym  (d_sym),
+      .out_tag  (d_tag)
     );
 
     // Decision to the retire side and to the row check
     spb_core_fork #(
-      .N (2)
+      .N(2)
     ) u_d_fork (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (d_valid),
-      .in_ready  (d_ready),
-      .out_valid (d_fork_valid),
-      .out_ready (d_fork_ready)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (d_valid),
+      .in_ready (d_ready),
+      .out_valid(d_fork_valid),
+      .out_ready(d_fork_ready)
     );
 
     assign dec_valid[l]    = d_fork_valid[0];
@@ -493,22 +493,22 @@ module spb_dec_core
     logic [2:0] row_lane;
 
     spb_syndrome u_syndrome (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (d_fork_valid[1]),
-      .in_ready      (d_fork_ready[1]),
-      .in_decision   (d_sym),
-      .in_coef       (d_tag.coef),
-      .in_gf256      (d_gf256),
-      .in_poly       (d_poly),
-      .in_tag        (d_tag),
-      .out_valid     (row_valid[l]),
-      .out_ready     (row_ready[l]),
-      .out_satisfied (row_satisfied[l]),
-      .out_frame     (row_frame[l]),
-      .out_layer     (row_layer[l]),
-      .out_iter      (row_iter[l]),
-      .out_lane      (row_lane)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (d_fork_valid[1]),
+      .in_ready     (d_fork_ready[1]),
+      .in_decision  (d_sym),
+      .in_coef      (d_tag.coef),
+      .in_gf256     (d_gf256),
+      .in_poly      (d_poly),
+      .in_tag       (d_tag),
+      .out_valid    (row_valid[l]),
+      .out_ready    (row_ready[l]),
+      .out_satisfied(row_satisfied[l]),
+      .out_frame    (row_frame[l]),
+      .out_layer    (row_layer[l]),
+      .out_iter     (row_iter[l]),
+      .out_lane     (row_lane)
     );
   end
 
@@ -516,17 +516,17 @@ module spb_dec_core
   // Check node array
   // ---------------------------------------------------------------------------
   spb_cn_array u_cn (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (cn_in_valid),
-    .in_ready  (cn_in_ready),
-    .in_msg    (cn_in_msg),
-    .in_cfg    (cn_in_cfg),
-    .in_tag    (cn_in_tag),
-    .out_valid (cn_out_valid),
-    .out_ready (cn_out_ready),
-    .out_msg   (cn_out_msg),
-    .out_tag   (cn_out_tag)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (cn_in_valid),
+    .in_ready (cn_in_ready),
+    .in_msg   (cn_in_msg),
+    .in_cfg   (cn_in_cfg),
+    .in_tag   (cn_in_tag),
+    .out_valid(cn_out_valid),
+    .out_ready(cn_out_ready),
+    .out_msg  (cn_out_msg),
+    .out_tag  (cn_out_tag)
   );
 
 endmodule

@@ -6,22 +6,22 @@ module spb_dec_hold
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic                                            clk,
-  input  logic                                            rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Decisions from the lanes
-  input  logic      [NUM_LANES-1:0]                       wr_valid,
-  input  logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0]       wr_slot,
-  input  logic      [NUM_LANES-1:0][HOLD_W-1:0]           wr_hold,
-  input  logic      [NUM_LANES-1:0][POS_W-1:0]            wr_pos,
-  input  spb_hold_t [NUM_LANES-1:0]                       wr_data,
+  input logic      [NUM_LANES-1:0]                 wr_valid,
+  input logic      [NUM_LANES-1:0][SLOT_IDX_W-1:0] wr_slot,
+  input logic      [NUM_LANES-1:0][    HOLD_W-1:0] wr_hold,
+  input logic      [NUM_LANES-1:0][     POS_W-1:0] wr_pos,
+  input spb_hold_t [NUM_LANES-1:0]                 wr_data,
 
   // Walk reads of the slots
-  input  logic      [NUM_DEC_SLOTS-1:0]                   rd_valid,
-  output logic      [NUM_DEC_SLOTS-1:0]                   rd_ready,
-  input  logic      [NUM_DEC_SLOTS-1:0][LANE_W-1:0]       rd_lane,
-  input  logic      [NUM_DEC_SLOTS-1:0][HOLD_AW-1:0]      rd_addr,
-  output spb_hold_t [NUM_LANES-1:0]                       rd_data
+  input  logic      [NUM_DEC_SLOTS-1:0]              rd_valid,
+  output logic      [NUM_DEC_SLOTS-1:0]              rd_ready,
+  input  logic      [NUM_DEC_SLOTS-1:0][ LANE_W-1:0] rd_lane,
+  input  logic      [NUM_DEC_SLOTS-1:0][HOLD_AW-1:0] rd_addr,
+  output spb_hold_t [    NUM_LANES-1:0]              rd_data
 );
 
   localparam int SLOT_AW = SLOT_IDX_W + HOLD_AW;
@@ -72,16 +72,16 @@ module spb_dec_hold
   // the same entry.
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     spb_ram_1r1w #(
-      .DEPTH (NUM_DEC_SLOTS * HOLD_SLOTS * (1 << POS_W)),
-      .WIDTH ($bits(spb_hold_t))
+      .DEPTH(NUM_DEC_SLOTS * HOLD_SLOTS * (1 << POS_W)),
+      .WIDTH($bits(spb_hold_t))
     ) u_ram (
-      .clk     (clk),
-      .rd_req  (lane_read[l]),
-      .rd_addr (lane_addr[l]),
-      .rd_data (rd_data[l]),
-      .wr_req  (wr_valid[l]),
-      .wr_addr ({wr_slot[l], wr_hold[l], wr_pos[l]}),
-      .wr_data (wr_data[l])
+      .clk    (clk),
+      .rd_req (lane_read[l]),
+      .rd_addr(lane_addr[l]),
+      .rd_data(rd_data[l]),
+      .wr_req (wr_valid[l]),
+      .wr_addr({wr_slot[l], wr_hold[l], wr_pos[l]}),
+      .wr_data(wr_data[l])
     );
   end
 

@@ -5,23 +5,23 @@
 module spb_decision
   import spb_pkg::*;
 (
-  input  logic                clk,
-  input  logic                rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                in_valid,
-  output logic                in_ready,
-  input  spb_msg_t            in_u,
-  input  spb_msg_t            in_c2v,
-  input  spb_engine_cfg_t     in_cfg,
-  input  spb_edge_tag_t       in_tag,
+  input  logic            in_valid,
+  output logic            in_ready,
+  input  spb_msg_t        in_u,
+  input  spb_msg_t        in_c2v,
+  input  spb_engine_cfg_t in_cfg,
+  input  spb_edge_tag_t   in_tag,
 
-  output logic                out_valid,
-  input  logic                out_ready,
-  output logic [SYM_W-1:0]    out_sym,
-  output spb_edge_tag_t       out_tag
+  output logic                      out_valid,
+  input  logic                      out_ready,
+  output logic          [SYM_W-1:0] out_sym,
+  output spb_edge_tag_t             out_tag
 );
 
-  localparam int SLOTS  = 8;
+  localparam int SLOTS = 8;
   localparam int CHUNKS = NM_MAX / SLOTS;
   localparam int CHUNK_W = $clog2(CHUNKS);
 
@@ -133,7 +133,7 @@ module spb_decision
     c_chunk = ctx_c_entry_q[SLOTS-1:0];
     for (int c = 1; c < CHUNKS; c++) begin
       if (int'(ctx_chunk_q) == c) begin
-        c_chunk = ctx_c_entry_q[c*SLOTS +: SLOTS];
+        c_chunk = ctx_c_entry_q[c*SLOTS+:SLOTS];
       end
     end
 

@@ -12,82 +12,82 @@ module spb_dma
   parameter int NR             = 3,
   parameter int NW             = 3,
   parameter int LEN_W          = 16,
-  parameter int RD_DEPTH [NR]  = '{128, 64, 4},
-  parameter int WR_DEPTH [NW]  = '{16, 16, 2},
+  parameter int RD_DEPTH  [NR] = '{128, 64, 4},
+  parameter int WR_DEPTH  [NW] = '{16, 16, 2},
   parameter int MAX_READS      = 8,
   parameter int MAX_WRITES     = 8
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  logic                              rst_async_n,
+  input logic clk,
+  input logic rst_n,
+  input logic rst_async_n,
 
   // Read channels
-  input  logic [NR-1:0]                     rd_cmd_valid,
-  output logic [NR-1:0]                     rd_cmd_ready,
-  input  logic [NR-1:0][AXI_AW-1:0]         rd_cmd_addr,
-  input  logic [NR-1:0][LEN_W-1:0]          rd_cmd_len,
-  output logic [NR-1:0]                     rd_valid,
-  input  logic [NR-1:0]                     rd_ready,
-  output logic [NR-1:0][AXIS_DW-1:0]        rd_data,
-  output logic [NR-1:0]                     rd_last,
-  output logic [NR-1:0]                     rd_err,
+  input  logic [NR-1:0]              rd_cmd_valid,
+  output logic [NR-1:0]              rd_cmd_ready,
+  input  logic [NR-1:0][ AXI_AW-1:0] rd_cmd_addr,
+  input  logic [NR-1:0][  LEN_W-1:0] rd_cmd_len,
+  output logic [NR-1:0]              rd_valid,
+  input  logic [NR-1:0]              rd_ready,
+  output logic [NR-1:0][AXIS_DW-1:0] rd_data,
+  output logic [NR-1:0]              rd_last,
+  output logic [NR-1:0]              rd_err,
 
   // Write channels
-  input  logic [NW-1:0]                     wr_cmd_valid,
-  output logic [NW-1:0]                     wr_cmd_ready,
-  input  logic [NW-1:0][AXI_AW-1:0]         wr_cmd_addr,
-  input  logic [NW-1:0][LEN_W-1:0]          wr_cmd_len,
-  input  logic [NW-1:0]                     wr_valid,
-  output logic [NW-1:0]                     wr_ready,
-  input  logic [NW-1:0][AXIS_DW-1:0]        wr_data,
-  output logic [NW-1:0]                     wr_done,
-  output logic [NW-1:0]                     wr_err,
+  input  logic [NW-1:0]              wr_cmd_valid,
+  output logic [NW-1:0]              wr_cmd_ready,
+  input  logic [NW-1:0][ AXI_AW-1:0] wr_cmd_addr,
+  input  logic [NW-1:0][  LEN_W-1:0] wr_cmd_len,
+  input  logic [NW-1:0]              wr_valid,
+  output logic [NW-1:0]              wr_ready,
+  input  logic [NW-1:0][AXIS_DW-1:0] wr_data,
+  output logic [NW-1:0]              wr_done,
+  output logic [NW-1:0]              wr_err,
 
   // AXI4 write address
-  output logic [AXI_IDW-1:0]                axi_awid,
-  output logic [AXI_AW-1:0]                 axi_awaddr,
-  output logic [7:0]                        axi_awlen,
-  output logic [2:0]                        axi_awsize,
-  output logic [1:0]                        axi_awburst,
-  output logic [3:0]                        axi_awcache,
-  output logic [2:0]                        axi_awprot,
-  output logic                              axi_awvalid,
-  input  logic                              axi_awready,
+  output logic [AXI_IDW-1:0] axi_awid,
+  output logic [ AXI_AW-1:0] axi_awaddr,
+  output logic [        7:0] axi_awlen,
+  output logic [        2:0] axi_awsize,
+  output logic [        1:0] axi_awburst,
+  output logic [        3:0] axi_awcache,
+  output logic [        2:0] axi_awprot,
+  output logic               axi_awvalid,
+  input  logic               axi_awready,
 
   // Write data
-  output logic [AXI_DW-1:0]                 axi_wdata,
-  output logic [AXI_DW/8-1:0]               axi_wstrb,
-  output logic                              axi_wlast,
-  output logic                              axi_wvalid,
-  input  logic                              axi_wready,
+  output logic [  AXI_DW-1:0] axi_wdata,
+  output logic [AXI_DW/8-1:0] axi_wstrb,
+  output logic                axi_wlast,
+  output logic                axi_wvalid,
+  input  logic                axi_wready,
 
   // Write response
-  input  logic [AXI_IDW-1:0]                axi_bid,
-  input  logic [1:0]                        axi_bresp,
-  input  logic                              axi_bvalid,
-  output logic                              axi_bready,
+  input  logic [AXI_IDW-1:0] axi_bid,
+  input  logic [        1:0] axi_bresp,
+  input  logic               axi_bvalid,
+  output logic               axi_bready,
 
   // Read address
-  output logic [AXI_IDW-1:0]                axi_arid,
-  output logic [AXI_AW-1:0]                 axi_araddr,
-  output logic [7:0]                        axi_arlen,
-  output logic [2:0]                        axi_arsize,
-  output logic [1:0]                        axi_arburst,
-  output logic [3:0]                        axi_arcache,
-  output logic [2:0]                        axi_arprot,
-  output logic                              axi_arvalid,
-  input  logic                              axi_arready,
+  output logic [AXI_IDW-1:0] axi_arid,
+  output logic [ AXI_AW-1:0] axi_araddr,
+  output logic [        7:0] axi_arlen,
+  output logic [        2:0] axi_arsize,
+  output logic [        1:0] axi_arburst,
+  output logic [        3:0] axi_arcache,
+  output logic [        2:0] axi_arprot,
+  output logic               axi_arvalid,
+  input  logic               axi_arready,
 
   // Read data
-  input  logic [AXI_IDW-1:0]                axi_rid,
-  input  logic [AXI_DW-1:0]                 axi_rdata,
-  input  logic [1:0]                        axi_rresp,
-  input  logic                              axi_rlast,
-  input  logic                              axi_rvalid,
-  output logic                              axi_rready,
+  input  logic [AXI_IDW-1:0] axi_rid,
+  input  logic [ AXI_DW-1:0] axi_rdata,
+  input  logic [        1:0] axi_rresp,
+  input  logic               axi_rlast,
+  input  logic               axi_rvalid,
+  output logic               axi_rready,
 
   // No command under way and nothing outstanding on AXI
-  output logic                              idle
+  output logic idle
 );
 
   localparam int RCW = NR > 1 ? $clog2(NR) : 1;
@@ -102,11 +102,11 @@ module spb_dma
   typedef logic [RCW-1:0] rch_t;
   typedef logic [WCW-1:0] wch_t;
   typedef logic [ROW-1:0] ro_ptr_t;
-  typedef logic [ROW:0]   ro_cnt_t;
+  typedef logic [ROW:0] ro_cnt_t;
   typedef logic [WOW-1:0] wo_ptr_t;
-  typedef logic [WOW:0]   wo_cnt_t;
+  typedef logic [WOW:0] wo_cnt_t;
 
-  localparam ro_cnt_t READS_FULL  = ro_cnt_t'(MAX_READS);
+  localparam ro_cnt_t READS_FULL = ro_cnt_t'(MAX_READS);
   localparam wo_cnt_t WRITES_FULL = wo_cnt_t'(MAX_WRITES);
 
   // Write RAM regions, one per channel, in channel order
@@ -119,11 +119,11 @@ module spb_dma
   endfunction
 
   localparam int WBUF_DEPTH = wr_base(NW);
-  localparam int WBUF_AW    = $clog2(WBUF_DEPTH);
-  localparam int WBUF_W     = WBUF_AW;
+  localparam int WBUF_AW = $clog2(WBUF_DEPTH);
+  localparam int WBUF_W = WBUF_AW;
 
   typedef logic [WBUF_AW-1:0] wbuf_addr_t;
-  typedef logic [WBUF_W-1:0]  wbuf_ptr_t;
+  typedef logic [WBUF_W-1:0] wbuf_ptr_t;
 
   assign axi_arid    = '0;
   assign axi_arsize  = AXSIZE_16;
@@ -146,9 +146,9 @@ module spb_dma
   logic resp_ready_q;
 
   spb_rst_sync u_ready_sync (
-    .clk        (clk),
-    .rst_n      (rst_async_n),
-    .rst_sync_n (resp_ready_q)
+    .clk       (clk),
+    .rst_n     (rst_async_n),
+    .rst_sync_n(resp_ready_q)
   );
 
   assign axi_rready = resp_ready_q;
@@ -169,27 +169,27 @@ module spb_dma
 
   for (genvar c = 0; c < NR; c++) begin : g_rd
     spb_dma_rd_chan #(
-      .DEPTH (RD_DEPTH[c]),
-      .LEN_W (LEN_W)
+      .DEPTH(RD_DEPTH[c]),
+      .LEN_W(LEN_W)
     ) u_chan (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cmd_valid  (rd_cmd_valid[c]),
-      .cmd_ready  (rd_cmd_ready[c]),
-      .cmd_addr   (rd_cmd_addr[c]),
-      .cmd_len    (rd_cmd_len[c]),
-      .req_valid  (rreq_valid[c]),
-      .req_ready  (rreq_ready[c]),
-      .req_addr   (rreq_addr[c]),
-      .req_len    (rreq_len[c]),
-      .beat_valid (rbeat_valid[c]),
-      .beat_data  (axi_rdata),
-      .beat_err   (r_err),
-      .out_valid  (rd_valid[c]),
-      .out_ready  (rd_ready[c]),
-      .out_data   (rd_data[c]),
-      .out_last   (rd_last[c]),
-      .out_err    (rd_err[c])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (rd_cmd_valid[c]),
+      .cmd_ready (rd_cmd_ready[c]),
+      .cmd_addr  (rd_cmd_addr[c]),
+      .cmd_len   (rd_cmd_len[c]),
+      .req_valid (rreq_valid[c]),
+      .req_ready (rreq_ready[c]),
+      .req_addr  (rreq_addr[c]),
+      .req_len   (rreq_len[c]),
+      .beat_valid(rbeat_valid[c]),
+      .beat_data (axi_rdata),
+      .beat_err  (r_err),
+      .out_valid (rd_valid[c]),
+      .out_ready (rd_ready[c]),
+      .out_data  (rd_data[c]),
+      .out_last  (rd_last[c]),
+      .out_err   (rd_err[c])
     );
   end
 
@@ -299,9 +299,9 @@ module spb_dma
 
   for (genvar c = 0; c < NW; c++) begin : g_wr
     spb_dma_wr_chan #(
-      .DEPTH (WR_DEPTH[c]),
-      .LEN_W (LEN_W),
-      .BUF_W (WBUF_W)
+      .DEPTH(WR_DEPTH[c]),
+      .LEN_W(LEN_W),
+      .BUF_W(WBUF_W)
     ) u_chan (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -317,12 +317,12 @@ module spb_dma
       .req_addr  (wreq_addr[c]),
       .req_len   (wreq_len[c]),
       .req_last  (wreq_last[c]),
-      .push_valid (push_valid[c]),
-      .push_ready (push_ready[c]),
-      .push_addr  (push_addr[c]),
-      .push_data  (push_data[c]),
-      .fetch      (fetch[c]),
-      .fetch_addr (fetch_addr[c]),
+      .push_valid(push_valid[c]),
+      .push_ready(push_ready[c]),
+      .push_addr (push_addr[c]),
+      .push_data (push_data[c]),
+      .fetch     (fetch[c]),
+      .fetch_addr(fetch_addr[c]),
       .rsp_valid (rsp_valid[c]),
       .rsp_err   (b_err),
       .rsp_last  (border_last),
@@ -447,16 +447,16 @@ module spb_dma
   assign fetch_ram_addr = region_base[fetch_chan] + wbuf_addr_t'(fetch_addr[fetch_chan]);
 
   spb_ram_1r1w #(
-    .DEPTH (WBUF_DEPTH),
-    .WIDTH (AXI_DW)
+    .DEPTH(WBUF_DEPTH),
+    .WIDTH(AXI_DW)
   ) u_wbuf (
-    .clk     (clk),
-    .rd_req  (fetch_req),
-    .rd_addr (fetch_ram_addr),
-    .rd_data (wbuf_rd_data),
-    .wr_req  (push_any),
-    .wr_addr (push_ram_addr),
-    .wr_data (push_data[push_pick])
+    .clk    (clk),
+    .rd_req (fetch_req),
+    .rd_addr(fetch_ram_addr),
+    .rd_data(wbuf_rd_data),
+    .wr_req (push_any),
+    .wr_addr(push_ram_addr),
+    .wr_data(push_data[push_pick])
   );
 
   // ---------------------------------------------------------------------------

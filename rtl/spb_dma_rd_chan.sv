@@ -15,62 +15,62 @@ module spb_dma_rd_chan
   parameter int DEPTH = 32,
   parameter int LEN_W = 16
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Command
-  input  logic                  cmd_valid,
-  output logic                  cmd_ready,
-  input  logic [AXI_AW-1:0]     cmd_addr,
-  input  logic [LEN_W-1:0]      cmd_len,
+  input  logic              cmd_valid,
+  output logic              cmd_ready,
+  input  logic [AXI_AW-1:0] cmd_addr,
+  input  logic [ LEN_W-1:0] cmd_len,
 
   // Burst request
-  output logic                  req_valid,
-  input  logic                  req_ready,
-  output logic [AXI_AW-1:0]     req_addr,
-  output logic [7:0]            req_len,
+  output logic              req_valid,
+  input  logic              req_ready,
+  output logic [AXI_AW-1:0] req_addr,
+  output logic [       7:0] req_len,
 
   // Read beats of this channel
-  input  logic                  beat_valid,
-  input  logic [AXI_DW-1:0]     beat_data,
-  input  logic                  beat_err,
+  input logic              beat_valid,
+  input logic [AXI_DW-1:0] beat_data,
+  input logic              beat_err,
 
   // Byte stream
-  output logic                  out_valid,
-  input  logic                  out_ready,
-  output logic [AXIS_DW-1:0]    out_data,
-  output logic                  out_last,
-  output logic                  out_err
+  output logic               out_valid,
+  input  logic               out_ready,
+  output logic [AXIS_DW-1:0] out_data,
+  output logic               out_last,
+  output logic               out_err
 );
 
   localparam int BEAT_BYTES = AXI_DW / 8;
-  localparam int OFF_W      = $clog2(BEAT_BYTES);
-  localparam int LINE_W     = AXI_AW - OFF_W;
+  localparam int OFF_W = $clog2(BEAT_BYTES);
+  localparam int LINE_W = AXI_AW - OFF_W;
   localparam int PAGE_BEATS = 4096 / BEAT_BYTES;
-  localparam int PAGE_W     = $clog2(PAGE_BEATS);
-  localparam int CNT_W      = LEN_W - OFF_W + 1;
-  localparam int OUT_W      = LEN_W - 3 + 1;
-  localparam int QW         = $clog2(DEPTH);
-  localparam int OUT_BYTES  = AXIS_DW / 8;
+  localparam int PAGE_W = $clog2(PAGE_BEATS);
+  localparam int CNT_W = LEN_W - OFF_W + 1;
+  localparam int OUT_W = LEN_W - 3 + 1;
+  localparam int QW = $clog2(DEPTH);
+  localparam int OUT_BYTES = AXIS_DW / 8;
 
-  typedef logic [LINE_W-1:0]   line_t;
-  typedef logic [CNT_W-1:0]    cnt_t;
-  typedef logic [OUT_W-1:0]    out_cnt_t;
-  typedef logic [QW:0]         qcount_t;
-  typedef logic [QW-1:0]       qptr_t;
-  typedef logic [OFF_W-1:0]    off_t;
-  typedef logic [PAGE_W:0]     page_cnt_t;
-  typedef logic [LEN_W:0]      len_t;
-  typedef logic [AXIS_DW-1:0]  half_t;
-  typedef logic [1:0]          stage_cnt_t;
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [OUT_W-1:0] out_cnt_t;
+  typedef logic [QW:0] qcount_t;
+  typedef logic [QW-1:0] qptr_t;
+  typedef logic [OFF_W-1:0] off_t;
+  typedef logic [PAGE_W:0] page_cnt_t;
+  typedef logic [LEN_W:0] len_t;
+  typedef logic [AXIS_DW-1:0] half_t;
+  typedef logic [1:0] stage_cnt_t;
 
   typedef struct packed {
     logic              err;
     logic [AXI_DW-1:0] data;
   } beat_t;
 
-  localparam cnt_t      BURST_MAX = cnt_t'(16);
-  localparam page_cnt_t PAGE_END  = page_cnt_t'(PAGE_BEATS);
+  localparam cnt_t BURST_MAX = cnt_t'(16);
+  localparam page_cnt_t PAGE_END = page_cnt_t'(PAGE_BEATS);
 
   // ---------------------------------------------------------------------------
   // Command
@@ -157,16 +157,16 @@ module spb_dma_rd_chan
   assign beat_in.data = beat_data;
 
   spb_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH ($bits(beat_t))
+    .DEPTH(DEPTH),
+    .WIDTH($bits(beat_t))
   ) u_buf (
-    .clk     (clk),
-    .rd_req  (buf_fetch),
-    .rd_addr (buf_rd_q),
-    .rd_data (buf_rd_data),
-    .wr_req  (beat_valid),
-    .wr_addr (buf_wr_q),
-    .wr_data (beat_in)
+    .clk    (clk),
+    .rd_req (buf_fetch),
+    .rd_addr(buf_rd_q),
+    .rd_data(buf_rd_data),
+    .wr_req (beat_valid),
+    .wr_addr(buf_wr_q),
+    .wr_data(beat_in)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -15,65 +15,65 @@ module spb_dma_wr_chan
   parameter int LEN_W = 16,
   parameter int BUF_W = $clog2(DEPTH)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Command
-  input  logic                  cmd_valid,
-  output logic                  cmd_ready,
-  input  logic [AXI_AW-1:0]     cmd_addr,
-  input  logic [LEN_W-1:0]      cmd_len,
+  input  logic              cmd_valid,
+  output logic              cmd_ready,
+  input  logic [AXI_AW-1:0] cmd_addr,
+  input  logic [ LEN_W-1:0] cmd_len,
 
   // Byte stream
-  input  logic                  in_valid,
-  output logic                  in_ready,
-  input  logic [AXIS_DW-1:0]    in_data,
+  input  logic               in_valid,
+  output logic               in_ready,
+  input  logic [AXIS_DW-1:0] in_data,
 
   // Burst request
-  output logic                  req_valid,
-  input  logic                  req_ready,
-  output logic [AXI_AW-1:0]     req_addr,
-  output logic [7:0]            req_len,
-  output logic                  req_last,
+  output logic              req_valid,
+  input  logic              req_ready,
+  output logic [AXI_AW-1:0] req_addr,
+  output logic [       7:0] req_len,
+  output logic              req_last,
 
   // Beats to the shared write RAM
-  output logic                  push_valid,
-  input  logic                  push_ready,
-  output logic [BUF_W-1:0]      push_addr,
-  output logic [AXI_DW-1:0]     push_data,
+  output logic              push_valid,
+  input  logic              push_ready,
+  output logic [ BUF_W-1:0] push_addr,
+  output logic [AXI_DW-1:0] push_data,
 
   // Beats read from the RAM for the write data channel
-  input  logic                  fetch,
-  output logic [BUF_W-1:0]      fetch_addr,
+  input  logic             fetch,
+  output logic [BUF_W-1:0] fetch_addr,
 
   // Responses of this channel
-  input  logic                  rsp_valid,
-  input  logic                  rsp_err,
-  input  logic                  rsp_last,
-  output logic                  done,
-  output logic                  done_err
+  input  logic rsp_valid,
+  input  logic rsp_err,
+  input  logic rsp_last,
+  output logic done,
+  output logic done_err
 );
 
   localparam int BEAT_BYTES = AXI_DW / 8;
-  localparam int OFF_W      = $clog2(BEAT_BYTES);
-  localparam int LINE_W     = AXI_AW - OFF_W;
+  localparam int OFF_W = $clog2(BEAT_BYTES);
+  localparam int LINE_W = AXI_AW - OFF_W;
   localparam int PAGE_BEATS = 4096 / BEAT_BYTES;
-  localparam int PAGE_W     = $clog2(PAGE_BEATS);
-  localparam int CNT_W      = LEN_W - OFF_W + 1;
-  localparam int IN_W       = LEN_W - 3 + 1;
-  localparam int QW         = $clog2(DEPTH);
+  localparam int PAGE_W = $clog2(PAGE_BEATS);
+  localparam int CNT_W = LEN_W - OFF_W + 1;
+  localparam int IN_W = LEN_W - 3 + 1;
+  localparam int QW = $clog2(DEPTH);
 
   typedef logic [LINE_W-1:0] line_t;
-  typedef logic [CNT_W-1:0]  cnt_t;
-  typedef logic [IN_W-1:0]   in_cnt_t;
-  typedef logic [QW:0]       qcount_t;
-  typedef logic [QW-1:0]     qptr_t;
-  typedef logic [PAGE_W:0]   page_cnt_t;
-  typedef logic [LEN_W:0]    len_t;
+  typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [IN_W-1:0] in_cnt_t;
+  typedef logic [QW:0] qcount_t;
+  typedef logic [QW-1:0] qptr_t;
+  typedef logic [PAGE_W:0] page_cnt_t;
+  typedef logic [LEN_W:0] len_t;
   typedef logic [AXIS_DW-1:0] half_t;
 
-  localparam cnt_t      BURST_MAX = cnt_t'(16);
-  localparam page_cnt_t PAGE_END  = page_cnt_t'(PAGE_BEATS);
+  localparam cnt_t BURST_MAX = cnt_t'(16);
+  localparam page_cnt_t PAGE_END = page_cnt_t'(PAGE_BEATS);
 
   // ---------------------------------------------------------------------------
   // Command

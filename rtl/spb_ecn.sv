@@ -13,21 +13,21 @@ module spb_ecn
 #(
   parameter int TAG_BITS = 8
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                in_valid,
-  output logic                in_ready,
-  output logic                in_ready_ahead,
-  input  spb_msg_t            in_a,
-  input  spb_msg_t            in_b,
-  input  spb_engine_cfg_t     in_cfg,
-  input  logic [TAG_BITS-1:0] in_tag,
+  input  logic                           in_valid,
+  output logic                           in_ready,
+  output logic                           in_ready_ahead,
+  input  spb_msg_t                       in_a,
+  input  spb_msg_t                       in_b,
+  input  spb_engine_cfg_t                in_cfg,
+  input  logic            [TAG_BITS-1:0] in_tag,
 
-  output logic                out_valid,
-  input  logic                out_ready,
-  output spb_msg_t            out_msg,
-  output logic [TAG_BITS-1:0] out_tag
+  output logic                    out_valid,
+  input  logic                    out_ready,
+  output spb_msg_t                out_msg,
+  output logic     [TAG_BITS-1:0] out_tag
 );
 
   localparam int CONTEXTS = 2;
@@ -73,23 +73,23 @@ module spb_ecn
     assign result_ready[c] = out_ready && (turn_out_q == TURN);
 
     spb_ecn_sorter #(
-      .TAG_BITS (TAG_BITS)
+      .TAG_BITS(TAG_BITS)
     ) u_sorter (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .load_valid       (load_valid[c]),
-      .load_ready       (load_ready[c]),
-      .load_ready_ahead (load_ready_ahead[c]),
-      .load_a           (in_a),
-      .load_b           (in_b),
-      .load_nm          (in_cfg.nm),
-      .load_budget      (in_cfg.budget),
-      .load_offset      (in_cfg.offset),
-      .load_tag         (in_tag),
-      .result_valid     (result_valid[c]),
-      .result_ready     (result_ready[c]),
-      .result_msg       (result_msg[c]),
-      .result_tag       (result_tag[c])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .load_valid      (load_valid[c]),
+      .load_ready      (load_ready[c]),
+      .load_ready_ahead(load_ready_ahead[c]),
+      .load_a          (in_a),
+      .load_b          (in_b),
+      .load_nm         (in_cfg.nm),
+      .load_budget     (in_cfg.budget),
+      .load_offset     (in_cfg.offset),
+      .load_tag        (in_tag),
+      .result_valid    (result_valid[c]),
+      .result_ready    (result_ready[c]),
+      .result_msg      (result_msg[c]),
+      .result_tag      (result_tag[c])
     );
   end
 

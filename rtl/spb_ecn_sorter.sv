@@ -8,35 +8,35 @@ module spb_ecn_sorter
 #(
   parameter int TAG_BITS = 8
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                load_valid,
-  output logic                load_ready,
-  output logic                load_ready_ahead,
-  input  spb_msg_t            load_a,
-  input  spb_msg_t            load_b,
-  input  logic [NM_W-1:0]     load_nm,
-  input  logic [BUDGET_W-1:0] load_budget,
-  input  logic [COST_W-1:0]   load_offset,
-  input  logic [TAG_BITS-1:0] load_tag,
+  input  logic                    load_valid,
+  output logic                    load_ready,
+  output logic                    load_ready_ahead,
+  input  spb_msg_t                load_a,
+  input  spb_msg_t                load_b,
+  input  logic     [    NM_W-1:0] load_nm,
+  input  logic     [BUDGET_W-1:0] load_budget,
+  input  logic     [  COST_W-1:0] load_offset,
+  input  logic     [TAG_BITS-1:0] load_tag,
 
-  output logic                result_valid,
-  input  logic                result_ready,
-  output spb_msg_t            result_msg,
-  output logic [TAG_BITS-1:0] result_tag
+  output logic                    result_valid,
+  input  logic                    result_ready,
+  output spb_msg_t                result_msg,
+  output logic     [TAG_BITS-1:0] result_tag
 );
 
-  localparam int CELLS   = ECN_CELLS;
+  localparam int CELLS = ECN_CELLS;
   localparam int INDEX_W = ECN_INDEX_W;
   localparam int COUNT_W = INDEX_W + 1;
-  localparam int SYMS    = 1 << SYM_W;
+  localparam int SYMS = 1 << SYM_W;
 
-  localparam logic [NM_W-1:0]     NM_ONE     = NM_W'(1);
-  localparam logic [NM_W-1:0]     NM_TWO     = NM_W'(2);
-  localparam logic [INDEX_W:0]    AFTER_STEP = (INDEX_W + 1)'(3);
-  localparam logic [SUM_W:0]      SAT_LIMIT  = (SUM_W + 1)'(COST_MAX);
-  localparam logic [SYMS-1:0]     SYM_ONE    = SYMS'(1);
+  localparam logic [NM_W-1:0] NM_ONE = NM_W'(1);
+  localparam logic [NM_W-1:0] NM_TWO = NM_W'(2);
+  localparam logic [INDEX_W:0] AFTER_STEP = (INDEX_W + 1)'(3);
+  localparam logic [SUM_W:0] SAT_LIMIT = (SUM_W + 1)'(COST_MAX);
+  localparam logic [SYMS-1:0] SYM_ONE = SYMS'(1);
   localparam logic [BUDGET_W-1:0] LEFT_AHEAD = BUDGET_W'(ECN_LOAD_AHEAD);
 
   function automatic logic [COST_W-1:0] sat_cost(input logic [SUM_W:0] value);
@@ -141,8 +141,8 @@ module spb_ecn_sorter
 
   always_comb begin
     for (int k = 0; k < CELLS; k++) begin
-      if (!push || stay[k + 1]) begin
-        shifted[k] = (k + 1 < CELLS) ? cell_q[(k + 1) % CELLS] : '0;
+      if (!push || stay[k+1]) begin
+        shifted[k] = (k + 1 < CELLS) ? cell_q[(k+1)%CELLS] : '0;
       end else if (k == 0 || stay[k]) begin
         shifted[k] = pushed;
       end else begin

@@ -6,8 +6,8 @@ module spb_edge_fetch
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic            clk,
-  input  logic            rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Frame control
   input  logic            start,
@@ -17,12 +17,12 @@ module spb_edge_fetch
   output logic            drained,
 
   // Edge-table read port
-  output logic            et_req_valid,
-  input  logic            et_req_ready,
-  output logic [COPY_W-1:0]  et_req_copy,
-  output logic [ETAB_AW-1:0] et_req_addr,
-  input  logic            et_rsp_valid,
-  input  spb_etab_word_t  et_rsp_data,
+  output logic                         et_req_valid,
+  input  logic                         et_req_ready,
+  output logic           [ COPY_W-1:0] et_req_copy,
+  output logic           [ETAB_AW-1:0] et_req_addr,
+  input  logic                         et_rsp_valid,
+  input  spb_etab_word_t               et_rsp_data,
 
   // Edges in decoding order
   output logic            out_valid,
@@ -30,24 +30,24 @@ module spb_edge_fetch
   output spb_fetch_edge_t out_edge
 );
 
-  localparam int LOAD_WORDS  = ETAB_CWT_WORDS;
-  localparam int LOAD_W      = $clog2(LOAD_WORDS + 1);
-  localparam int CREDITS     = 4;
-  localparam int CREDIT_W    = $clog2(CREDITS + 1);
-  localparam int SEL_W       = $clog2(EDGES_PER_WORD);
-  localparam int MASK_SEL_W  = $clog2(MASKS_PER_WORD);
-  localparam int CWT_SEL_W   = $clog2(CWT_PER_WORD);
-  localparam int CWT_AW      = $clog2(ETAB_CWT_WORDS);
+  localparam int LOAD_WORDS = ETAB_CWT_WORDS;
+  localparam int LOAD_W = $clog2(LOAD_WORDS + 1);
+  localparam int CREDITS = 4;
+  localparam int CREDIT_W = $clog2(CREDITS + 1);
+  localparam int SEL_W = $clog2(EDGES_PER_WORD);
+  localparam int MASK_SEL_W = $clog2(MASKS_PER_WORD);
+  localparam int CWT_SEL_W = $clog2(CWT_PER_WORD);
+  localparam int CWT_AW = $clog2(ETAB_CWT_WORDS);
 
-  localparam logic [4:0]          ENTRY_SHIFT  = '0;
-  localparam logic [7:0]          LINK_LSB     = 8'(COL_W + SYM_W + 2);
+  localparam logic [4:0] ENTRY_SHIFT = '0;
+  localparam logic [7:0] LINK_LSB = 8'(COL_W + SYM_W + 2);
   localparam logic [EDGE_CNT_W-1:0] WORD_ROUND = EDGE_CNT_W'(EDGES_PER_WORD - 1);
 
-  localparam logic [LOAD_W-1:0]   LOAD_LAST    = LOAD_W'(LOAD_WORDS);
-  localparam logic [CREDIT_W-1:0] CREDIT_FULL  = CREDIT_W'(CREDITS);
-  localparam logic [SEL_W-1:0]    SEL_LAST     = SEL_W'(EDGES_PER_WORD - 1);
-  localparam logic [ETAB_AW-1:0]  CWT_BASE     = ETAB_AW'(ETAB_CWT_BASE);
-  localparam logic [ETAB_AW-1:0]  MASK_BASE    = ETAB_AW'(ETAB_MASK_BASE);
+  localparam logic [LOAD_W-1:0] LOAD_LAST = LOAD_W'(LOAD_WORDS);
+  localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(CREDITS);
+  localparam logic [SEL_W-1:0] SEL_LAST = SEL_W'(EDGES_PER_WORD - 1);
+  localparam logic [ETAB_AW-1:0] CWT_BASE = ETAB_AW'(ETAB_CWT_BASE);
+  localparam logic [ETAB_AW-1:0] MASK_BASE = ETAB_AW'(ETAB_MASK_BASE);
 
   typedef enum logic [2:0] {
     KIND_LOAD  = 3'd0,
@@ -232,18 +232,18 @@ module spb_edge_fetch
   // still waiting at a flush keeps its old generation, so its response is
   // dropped.
   spb_core_fifo #(
-    .T     (pending_t),
-    .DEPTH (4)
+    .T    (pending_t),
+    .DEPTH(4)
   ) u_pending (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (1'b0),
-    .push_valid (pend_push),
-    .push_ready (pend_ready),
-    .push_data  (pend_entry),
-    .pop_valid  (pend_valid),
-    .pop_ready  (et_rsp_valid),
-    .pop_data   (pend_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (1'b0),
+    .push_valid(pend_push),
+    .push_ready(pend_ready),
+    .push_data (pend_entry),
+    .pop_valid (pend_valid),
+    .pop_ready (et_rsp_valid),
+    .pop_data  (pend_head)
   );
 
   assign want_load = (state_q == ST_LOAD) && !flush && (load_req_q != LOAD_LAST);
@@ -293,18 +293,18 @@ module spb_edge_fetch
   end
 
   spb_core_fifo #(
-    .T     (spb_etab_word_t),
-    .DEPTH (CREDITS)
+    .T    (spb_etab_word_t),
+    .DEPTH(CREDITS)
   ) u_words (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (flush),
-    .push_valid (rsp_live && pend_head.kind == KIND_WORD),
-    .push_ready (word_ready),
-    .push_data  (et_rsp_data),
-    .pop_valid  (word_valid),
-    .pop_ready  (word_pop),
-    .pop_data   (word_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (flush),
+    .push_valid(rsp_live && pend_head.kind == KIND_WORD),
+    .push_ready(word_ready),
+    .push_data (et_rsp_data),
+    .pop_valid (word_valid),
+    .pop_ready (word_pop),
+    .pop_data  (word_head)
   );
 
   // ---------------------------------------------------------------------------
@@ -353,18 +353,18 @@ module spb_edge_fetch
   end
 
   spb_core_fifo #(
-    .T     (logic [DEP_DEPTH-1:0]),
-    .DEPTH (CREDITS)
+    .T    (logic [DEP_DEPTH-1:0]),
+    .DEPTH(CREDITS)
   ) u_masks (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (flush),
-    .push_valid (rsp_live && pend_head.kind == KIND_MASK),
-    .push_ready (mask_ready),
-    .push_data  (rsp_mask),
-    .pop_valid  (mask_valid),
-    .pop_ready  (mask_pop),
-    .pop_data   (mask_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (flush),
+    .push_valid(rsp_live && pend_head.kind == KIND_MASK),
+    .push_ready(mask_ready),
+    .push_data (rsp_mask),
+    .pop_valid (mask_valid),
+    .pop_ready (mask_pop),
+    .pop_data  (mask_head)
   );
 
   // ---------------------------------------------------------------------------
@@ -443,16 +443,16 @@ module spb_edge_fetch
   logic [1:0]          s1_weight;
 
   spb_ram_1r1w #(
-    .DEPTH (ETAB_CWT_WORDS),
-    .WIDTH (ETAB_WORD_W)
+    .DEPTH(ETAB_CWT_WORDS),
+    .WIDTH(ETAB_WORD_W)
   ) u_weights (
-    .clk     (clk),
-    .rd_req  (ext_fire),
-    .rd_addr (CWT_AW'(ext_entry.col >> CWT_SEL_W)),
-    .rd_data (weight_rd_data),
-    .wr_req  (rsp_live && pend_head.kind == KIND_LOAD),
-    .wr_addr (load_rsp_q[CWT_AW-1:0]),
-    .wr_data (et_rsp_data)
+    .clk    (clk),
+    .rd_req (ext_fire),
+    .rd_addr(CWT_AW'(ext_entry.col >> CWT_SEL_W)),
+    .rd_data(weight_rd_data),
+    .wr_req (rsp_live && pend_head.kind == KIND_LOAD),
+    .wr_addr(load_rsp_q[CWT_AW-1:0]),
+    .wr_data(et_rsp_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -463,7 +463,7 @@ module spb_edge_fetch
     end
   end
 
-  assign s1_weight = s1_fresh_q ? weight_rd_data[{s1_q.entry.col[CWT_SEL_W-1:0], 1'b0} +: 2] : s1_weight_q;
+  assign s1_weight = s1_fresh_q ? weight_rd_data[{s1_q.entry.col[CWT_SEL_W-1:0], 1'b0}+:2] : s1_weight_q;
 
   always_ff @(posedge clk) begin
     if (s1_fresh_q) begin
@@ -530,33 +530,33 @@ module spb_edge_fetch
   logic               link2_pop;
 
   spb_core_fifo #(
-    .T     (walk_edge_t),
-    .DEPTH (CREDITS)
+    .T    (walk_edge_t),
+    .DEPTH(CREDITS)
   ) u_walk1 (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (flush),
-    .push_valid (s1_take),
-    .push_ready (qa_ready),
-    .push_data  (qa_push),
-    .pop_valid  (qa_valid),
-    .pop_ready  (qa_pop),
-    .pop_data   (qa_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (flush),
+    .push_valid(s1_take),
+    .push_ready(qa_ready),
+    .push_data (qa_push),
+    .pop_valid (qa_valid),
+    .pop_ready (qa_pop),
+    .pop_data  (qa_head)
   );
 
   spb_core_fifo #(
-    .T     (logic [EDGE_W-1:0]),
-    .DEPTH (CREDITS)
+    .T    (logic [EDGE_W-1:0]),
+    .DEPTH(CREDITS)
   ) u_link1 (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (flush),
-    .push_valid (rsp_live && pend_head.kind == KIND_LINK1),
-    .push_ready (link1_ready),
-    .push_data  (rsp_link),
-    .pop_valid  (link1_valid),
-    .pop_ready  (link1_pop),
-    .pop_data   (link1_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (flush),
+    .push_valid(rsp_live && pend_head.kind == KIND_LINK1),
+    .push_ready(link1_ready),
+    .push_data (rsp_link),
+    .pop_valid (link1_valid),
+    .pop_ready (link1_pop),
+    .pop_data  (link1_head)
   );
 
   assign qa_need2   = (qa_head.weight_code == 2'd3);
@@ -598,33 +598,33 @@ module spb_edge_fetch
   logic              qb_first;
 
   spb_core_fifo #(
-    .T     (walk_edge_t),
-    .DEPTH (CREDITS)
+    .T    (walk_edge_t),
+    .DEPTH(CREDITS)
   ) u_walk2 (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (flush),
-    .push_valid (qa_pop),
-    .push_ready (qb_ready),
-    .push_data  (qb_push),
-    .pop_valid  (qb_valid),
-    .pop_ready  (qb_pop),
-    .pop_data   (qb_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (flush),
+    .push_valid(qa_pop),
+    .push_ready(qb_ready),
+    .push_data (qb_push),
+    .pop_valid (qb_valid),
+    .pop_ready (qb_pop),
+    .pop_data  (qb_head)
   );
 
   spb_core_fifo #(
-    .T     (logic [EDGE_W-1:0]),
-    .DEPTH (CREDITS)
+    .T    (logic [EDGE_W-1:0]),
+    .DEPTH(CREDITS)
   ) u_link2 (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (flush),
-    .push_valid (rsp_live && pend_head.kind == KIND_LINK2),
-    .push_ready (link2_ready),
-    .push_data  (rsp_link),
-    .pop_valid  (link2_valid),
-    .pop_ready  (link2_pop),
-    .pop_data   (link2_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (flush),
+    .push_valid(rsp_live && pend_head.kind == KIND_LINK2),
+    .push_ready(link2_ready),
+    .push_data (rsp_link),
+    .pop_valid (link2_valid),
+    .pop_ready (link2_pop),
+    .pop_data  (link2_head)
   );
 
   assign qb_first  = (qb_head.raw.lane == '0) && (qb_head.raw.pos == '0);
@@ -665,18 +665,18 @@ module spb_edge_fetch
   end
 
   spb_core_fifo #(
-    .T     (spb_fetch_edge_t),
-    .DEPTH (2)
+    .T    (spb_fetch_edge_t),
+    .DEPTH(2)
   ) u_out (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (flush),
-    .push_valid (qb_pop),
-    .push_ready (out_room),
-    .push_data  (out_push),
-    .pop_valid  (out_valid),
-    .pop_ready  (out_ready),
-    .pop_data   (out_edge)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (flush),
+    .push_valid(qb_pop),
+    .push_ready(out_room),
+    .push_data (out_push),
+    .pop_valid (out_valid),
+    .pop_ready (out_ready),
+    .pop_data  (out_edge)
   );
 
   assign idle    = (state_q == ST_IDLE) && !pend_valid && !req_valid_q;

@@ -13,46 +13,46 @@ module spb_enc_final
   import spb_pkg::*;
   import spb_enc_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Job
-  input  logic                   start,
-  input  logic [ROW_W-1:0]       start_rows,
-  input  logic                   gf256,
-  input  logic [POLY_W-1:0]      poly,
-  output logic                   done,
+  input  logic              start,
+  input  logic [ ROW_W-1:0] start_rows,
+  input  logic              gf256,
+  input  logic [POLY_W-1:0] poly,
+  output logic              done,
 
   // Parity edges and rows from the scan pass
-  input  logic                   par_push,
-  input  spb_enc_par_t           par_data,
-  output logic [ENC_PAR_AW:0]    par_count,
-  input  logic                   row_push,
-  input  spb_enc_row_t           row_data,
-  input  logic [SYM_W-1:0]       row_coef,         // pivot coefficient
-  output logic [ENC_ROWQ_AW:0]   row_count,
+  input  logic                         par_push,
+  input  spb_enc_par_t                 par_data,
+  output logic         [ ENC_PAR_AW:0] par_count,
+  input  logic                         row_push,
+  input  spb_enc_row_t                 row_data,
+  input  logic         [    SYM_W-1:0] row_coef,   // pivot coefficient
+  output logic         [ENC_ROWQ_AW:0] row_count,
 
   // Pivot inverses
-  output logic                   lookup_valid,
-  input  logic                   lookup_ready,
-  output logic [SYM_W-1:0]       lookup_sym,
-  input  logic                   lookup_rsp_valid,
-  output logic                   lookup_rsp_ready,
-  input  logic [SYM_W-1:0]       lookup_rsp_inv,
+  output logic             lookup_valid,
+  input  logic             lookup_ready,
+  output logic [SYM_W-1:0] lookup_sym,
+  input  logic             lookup_rsp_valid,
+  output logic             lookup_rsp_ready,
+  input  logic [SYM_W-1:0] lookup_rsp_inv,
 
   // Encoder tables
-  output logic                   col_we,
-  output logic [ROW_IDX_W-1:0]   col_addr,
-  output spb_enc_col_t           col_wdata,
-  output logic                   edge_we,
-  output logic [EDGE_W-1:0]      edge_addr,
-  output spb_enc_edge_t          edge_wdata,
-  output logic                   acc_we,
-  output logic [ROW_IDX_W-1:0]   acc_row,
-  output logic [SYM_W-1:0]       acc_wdata
+  output logic                          col_we,
+  output logic          [ROW_IDX_W-1:0] col_addr,
+  output spb_enc_col_t                  col_wdata,
+  output logic                          edge_we,
+  output logic          [   EDGE_W-1:0] edge_addr,
+  output spb_enc_edge_t                 edge_wdata,
+  output logic                          acc_we,
+  output logic          [ROW_IDX_W-1:0] acc_row,
+  output logic          [    SYM_W-1:0] acc_wdata
 );
 
-  localparam int PAR_AW  = ENC_PAR_AW;
+  localparam int PAR_AW = ENC_PAR_AW;
   localparam int ROWQ_AW = ENC_ROWQ_AW;
 
   // ---------------------------------------------------------------------------
@@ -80,7 +80,7 @@ module spb_enc_final
       if (par_pop) begin
         par_rd_q <= par_rd_q + PAR_AW'(1'b1);
       end
-      par_count_q <= par_count_q + (PAR_AW+1)'(par_push) - (PAR_AW+1)'(par_pop);
+      par_count_q <= par_count_q + (PAR_AW + 1)'(par_push) - (PAR_AW + 1)'(par_pop);
     end
   end
 
@@ -221,19 +221,19 @@ module spb_enc_final
   // Table writes
   // ---------------------------------------------------------------------------
   spb_gf_mul u_coef_mul (
-    .gf256   (gf256),
-    .poly    (poly),
-    .a       (fin_par_q.coef),
-    .b       (fin_inv_q),
-    .product (fin_coef)
+    .gf256  (gf256),
+    .poly   (poly),
+    .a      (fin_par_q.coef),
+    .b      (fin_inv_q),
+    .product(fin_coef)
   );
 
   spb_gf_mul u_row_mul (
-    .gf256   (gf256),
-    .poly    (poly),
-    .a       (fin_sum_q),
-    .b       (fin_inv_q),
-    .product (fin_sum)
+    .gf256  (gf256),
+    .poly   (poly),
+    .a      (fin_sum_q),
+    .b      (fin_inv_q),
+    .product(fin_sum)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -10,49 +10,49 @@ module spb_enc_info
   import spb_pkg::*;
   import spb_enc_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Job
-  input  logic                   start,
-  input  logic                   start_gf256,
-  input  logic [COL_W-1:0]       start_k,
-  input  logic [BIT_CNT_W-1:0]   start_bits,      // K.m
-  output logic                   done,
+  input  logic                 start,
+  input  logic                 start_gf256,
+  input  logic [    COL_W-1:0] start_k,
+  input  logic [BIT_CNT_W-1:0] start_bits,   // K.m
+  output logic                 done,
 
   // Information bits
-  input  logic                   info_valid,
-  output logic                   info_ready,
-  input  logic [BEAT_W-1:0]      info_data,
-  input  logic                   info_last,
+  input  logic              info_valid,
+  output logic              info_ready,
+  input  logic [BEAT_W-1:0] info_data,
+  input  logic              info_last,
 
   // Symbol words to the scan pass
   output logic                   sym_we,
   output logic [SYM_WORD_AW-1:0] sym_addr,
-  output logic [SYM_WORD_W-1:0]  sym_wdata,
+  output logic [ SYM_WORD_W-1:0] sym_wdata,
 
   // Beats to the codeword buffer
-  output logic                   beat_we,
-  output logic [BEAT_AW-1:0]     beat_addr,
-  output logic [BEAT_W-1:0]      beat_wdata,
+  output logic               beat_we,
+  output logic [BEAT_AW-1:0] beat_addr,
+  output logic [ BEAT_W-1:0] beat_wdata,
 
   // Last beat, bits from K.m up cleared
-  output logic [BEAT_W-1:0]      tail
+  output logic [BEAT_W-1:0] tail
 );
 
-  localparam int UNIT_W      = 16;
-  localparam int HOLD_UNITS  = 16;
-  localparam int HOLD_W      = HOLD_UNITS * UNIT_W;
-  localparam int BEAT_UNITS  = BEAT_W / UNIT_W;
-  localparam int FILL_W      = $clog2(HOLD_UNITS) + 1;
-  localparam int GF64_M      = 6;
-  localparam int REM_W       = $clog2(BEAT_W);
+  localparam int UNIT_W = 16;
+  localparam int HOLD_UNITS = 16;
+  localparam int HOLD_W = HOLD_UNITS * UNIT_W;
+  localparam int BEAT_UNITS = BEAT_W / UNIT_W;
+  localparam int FILL_W = $clog2(HOLD_UNITS) + 1;
+  localparam int GF64_M = 6;
+  localparam int REM_W = $clog2(BEAT_W);
 
-  localparam logic [FILL_W-1:0] CHUNK_GF64  = FILL_W'(unsigned'(SYMS_PER_WORD * GF64_M / UNIT_W));
+  localparam logic [FILL_W-1:0] CHUNK_GF64 = FILL_W'(unsigned'(SYMS_PER_WORD * GF64_M / UNIT_W));
   localparam logic [FILL_W-1:0] CHUNK_GF256 = FILL_W'(unsigned'(SYMS_PER_WORD * SYM_W / UNIT_W));
-  localparam logic [FILL_W-1:0] ROOM        = FILL_W'(unsigned'(HOLD_UNITS - BEAT_UNITS));
-  localparam int                SHIFT_GF64  = SYMS_PER_WORD * GF64_M;
-  localparam int                SHIFT_GF256 = SYMS_PER_WORD * SYM_W;
+  localparam logic [FILL_W-1:0] ROOM = FILL_W'(unsigned'(HOLD_UNITS - BEAT_UNITS));
+  localparam int SHIFT_GF64 = SYMS_PER_WORD * GF64_M;
+  localparam int SHIFT_GF256 = SYMS_PER_WORD * SYM_W;
 
   typedef logic [SYM_WORD_AW:0] word_cnt_t;
 
@@ -178,8 +178,7 @@ module spb_enc_info
 
   always_comb begin
     for (int sym = 0; sym < SYMS_PER_WORD; sym++) begin
-      word_unpacked[sym*SYM_W +: SYM_W] = gf256_q ? hold_q[sym*SYM_W +: SYM_W]
-                                                  : {2'b00, hold_q[sym*GF64_M +: GF64_M]};
+      word_unpacked[sym*SYM_W+:SYM_W] = gf256_q ? hold_q[sym*SYM_W+:SYM_W] : {2'b00, hold_q[sym*GF64_M+:GF64_M]};
     end
   end
 

@@ -5,16 +5,16 @@
 module spb_enc_out
   import spb_enc_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Beats from the intake and the packer
-  input  logic                  info_we,
-  input  logic [BEAT_AW-1:0]    info_addr,
-  input  logic [BEAT_W-1:0]     info_wdata,
-  input  logic                  pack_we,
-  input  logic [BEAT_AW-1:0]    pack_addr,
-  input  logic [BEAT_W-1:0]     pack_wdata,
+  input logic               info_we,
+  input logic [BEAT_AW-1:0] info_addr,
+  input logic [ BEAT_W-1:0] info_wdata,
+  input logic               pack_we,
+  input logic [BEAT_AW-1:0] pack_addr,
+  input logic [ BEAT_W-1:0] pack_wdata,
 
   // Job
   input  logic                  start,
@@ -22,10 +22,10 @@ module spb_enc_out
   output logic                  done,
 
   // Codeword stream
-  output logic                  cw_valid,
-  input  logic                  cw_ready,
-  output logic [BEAT_W-1:0]     cw_data,
-  output logic                  cw_last
+  output logic              cw_valid,
+  input  logic              cw_ready,
+  output logic [BEAT_W-1:0] cw_data,
+  output logic              cw_last
 );
 
   localparam int QUEUE_DEPTH = 2;
@@ -69,15 +69,15 @@ module spb_enc_out
   end
 
   spb_ram #(
-    .DEPTH (BEATS_MAX),
-    .WIDTH (BEAT_W)
+    .DEPTH(BEATS_MAX),
+    .WIDTH(BEAT_W)
   ) u_beat_ram (
-    .clk   (clk),
-    .req   (info_we || pack_we || read),
-    .we    (info_we || pack_we),
-    .addr  (info_we ? info_addr : (pack_we ? pack_addr : addr_q)),
-    .wdata (info_we ? info_wdata : pack_wdata),
-    .rdata (rdata)
+    .clk  (clk),
+    .req  (info_we || pack_we || read),
+    .we   (info_we || pack_we),
+    .addr (info_we ? info_addr : (pack_we ? pack_addr : addr_q)),
+    .wdata(info_we ? info_wdata : pack_wdata),
+    .rdata(rdata)
   );
 
   // ---------------------------------------------------------------------------

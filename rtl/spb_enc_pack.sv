@@ -10,35 +10,35 @@ module spb_enc_pack
   import spb_pkg::*;
   import spb_enc_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Job
   input  logic                 start,
   input  logic                 start_gf256,
-  input  logic [BIT_CNT_W-1:0] start_bits,      // K.m
-  input  logic [BEAT_W-1:0]    start_tail,
+  input  logic [BIT_CNT_W-1:0] start_bits,   // K.m
+  input  logic [   BEAT_W-1:0] start_tail,
   output logic                 done,
 
   // Parity symbols
-  input  logic                 sym_valid,
-  input  logic [SYM_W-1:0]     sym_data,
-  input  logic                 sym_last,
+  input logic             sym_valid,
+  input logic [SYM_W-1:0] sym_data,
+  input logic             sym_last,
 
   // Beats to the codeword buffer
-  output logic                 beat_we,
-  output logic [BEAT_AW-1:0]   beat_addr,
-  output logic [BEAT_W-1:0]    beat_wdata
+  output logic               beat_we,
+  output logic [BEAT_AW-1:0] beat_addr,
+  output logic [ BEAT_W-1:0] beat_wdata
 );
 
-  localparam int BYTE_W     = 8;
-  localparam int BYTE_AW    = $clog2(BYTE_W);
+  localparam int BYTE_W = 8;
+  localparam int BYTE_AW = $clog2(BYTE_W);
   localparam int BEAT_BITS_W = $clog2(BEAT_W);
-  localparam int LANE_W     = BEAT_BITS_W - BYTE_AW;
-  localparam int LANES      = BEAT_W / BYTE_W + 1;
-  localparam int EXT_W      = LANES * BYTE_W;
-  localparam int PLACE_W    = 2 * BYTE_W;
-  localparam int GF64_M     = 6;
+  localparam int LANE_W = BEAT_BITS_W - BYTE_AW;
+  localparam int LANES = BEAT_W / BYTE_W + 1;
+  localparam int EXT_W = LANES * BYTE_W;
+  localparam int PLACE_W = 2 * BYTE_W;
+  localparam int GF64_M = 6;
 
   typedef logic [LANES-1:0][BYTE_W-1:0] ext_t;
 

@@ -9,21 +9,21 @@ package spb_enc_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int ROW_IDX_W      = $clog2(M_MAX);                    // row, or parity column j - K
-  localparam int SYMS_PER_WORD  = 8;
-  localparam int SYM_WORD_W     = SYMS_PER_WORD * SYM_W;
-  localparam int SYM_WORDS      = (N_MAX + SYMS_PER_WORD - 1) / SYMS_PER_WORD;
-  localparam int SYM_WORD_AW    = $clog2(SYM_WORDS);
-  localparam int BEAT_W         = AXI_DW;
-  localparam int BEATS_MAX      = CODE_BITS_MAX / BEAT_W;
-  localparam int BEAT_AW        = $clog2(BEATS_MAX);
-  localparam int BEAT_CNT_W     = BEAT_AW + 1;
-  localparam int BIT_CNT_W      = $clog2(CODE_BITS_MAX) + 1;
+  localparam int ROW_IDX_W = $clog2(M_MAX);  // row, or parity column j - K
+  localparam int SYMS_PER_WORD = 8;
+  localparam int SYM_WORD_W = SYMS_PER_WORD * SYM_W;
+  localparam int SYM_WORDS = (N_MAX + SYMS_PER_WORD - 1) / SYMS_PER_WORD;
+  localparam int SYM_WORD_AW = $clog2(SYM_WORDS);
+  localparam int BEAT_W = AXI_DW;
+  localparam int BEATS_MAX = CODE_BITS_MAX / BEAT_W;
+  localparam int BEAT_AW = $clog2(BEATS_MAX);
+  localparam int BEAT_CNT_W = BEAT_AW + 1;
+  localparam int BIT_CNT_W = $clog2(CODE_BITS_MAX) + 1;
   localparam int ETAB_WORD_CNT_W = ETAB_AW + 1;
-  localparam int ENC_PAR_DEPTH  = 16;                               // parity edges waiting
-  localparam int ENC_PAR_AW     = $clog2(ENC_PAR_DEPTH);
-  localparam int ENC_ROWQ_DEPTH = 4;                                // rows waiting
-  localparam int ENC_ROWQ_AW    = $clog2(ENC_ROWQ_DEPTH);
+  localparam int ENC_PAR_DEPTH = 16;  // parity edges waiting
+  localparam int ENC_PAR_AW = $clog2(ENC_PAR_DEPTH);
+  localparam int ENC_ROWQ_DEPTH = 4;  // rows waiting
+  localparam int ENC_ROWQ_AW = $clog2(ENC_ROWQ_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Encoder tables
@@ -59,7 +59,7 @@ package spb_enc_pkg;
     logic [DEG_W-1:0]     count;       // parity edges
   } spb_enc_row_t;
 
-  localparam int ENC_COL_W  = $bits(spb_enc_col_t);
+  localparam int ENC_COL_W = $bits(spb_enc_col_t);
   localparam int ENC_EDGE_W = $bits(spb_enc_edge_t);
 
 endpackage

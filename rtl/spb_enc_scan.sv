@@ -9,54 +9,54 @@ module spb_enc_scan
   import spb_pkg::*;
   import spb_enc_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Job
-  input  logic                   start,
-  input  logic [COPY_W-1:0]      start_copy,
-  input  logic [EDGE_CNT_W-1:0]  start_edges,
-  input  logic [COL_W-1:0]       start_k,
-  input  logic [ROW_W-1:0]       start_rows,
-  input  logic                   go,              // information symbols written
-  input  logic                   gf256,
-  input  logic [POLY_W-1:0]      poly,
-  output logic                   done,
+  input  logic                  start,
+  input  logic [    COPY_W-1:0] start_copy,
+  input  logic [EDGE_CNT_W-1:0] start_edges,
+  input  logic [     COL_W-1:0] start_k,
+  input  logic [     ROW_W-1:0] start_rows,
+  input  logic                  go,           // information symbols written
+  input  logic                  gf256,
+  input  logic [    POLY_W-1:0] poly,
+  output logic                  done,
 
   // Edge-table read port
-  output logic                   et_req_valid,
-  input  logic                   et_req_ready,
-  output logic [COPY_W-1:0]      et_req_copy,
-  output logic [ETAB_AW-1:0]     et_req_addr,
-  input  logic                   et_rsp_valid,
-  input  spb_etab_word_t         et_rsp_data,
+  output logic                         et_req_valid,
+  input  logic                         et_req_ready,
+  output logic           [ COPY_W-1:0] et_req_copy,
+  output logic           [ETAB_AW-1:0] et_req_addr,
+  input  logic                         et_rsp_valid,
+  input  spb_etab_word_t               et_rsp_data,
 
   // Copy release
-  output logic                   rel_valid,
+  output logic rel_valid,
 
   // Symbol words from the intake
-  input  logic                   sym_we,
-  input  logic [SYM_WORD_AW-1:0] sym_addr,
-  input  logic [SYM_WORD_W-1:0]  sym_wdata,
+  input logic                   sym_we,
+  input logic [SYM_WORD_AW-1:0] sym_addr,
+  input logic [ SYM_WORD_W-1:0] sym_wdata,
 
   // Pivot inverses
-  output logic                   lookup_valid,
-  input  logic                   lookup_ready,
-  output logic [SYM_W-1:0]       lookup_sym,
-  input  logic                   lookup_rsp_valid,
-  output logic                   lookup_rsp_ready,
-  input  logic [SYM_W-1:0]       lookup_rsp_inv,
+  output logic             lookup_valid,
+  input  logic             lookup_ready,
+  output logic [SYM_W-1:0] lookup_sym,
+  input  logic             lookup_rsp_valid,
+  output logic             lookup_rsp_ready,
+  input  logic [SYM_W-1:0] lookup_rsp_inv,
 
   // Encoder tables
-  output logic                   col_we,
-  output logic [ROW_IDX_W-1:0]   col_addr,
-  output spb_enc_col_t           col_wdata,
-  output logic                   edge_we,
-  output logic [EDGE_W-1:0]      edge_addr,
-  output spb_enc_edge_t          edge_wdata,
-  output logic                   acc_we,
-  output logic [ROW_IDX_W-1:0]   acc_row,
-  output logic [SYM_W-1:0]       acc_wdata
+  output logic                          col_we,
+  output logic          [ROW_IDX_W-1:0] col_addr,
+  output spb_enc_col_t                  col_wdata,
+  output logic                          edge_we,
+  output logic          [   EDGE_W-1:0] edge_addr,
+  output spb_enc_edge_t                 edge_wdata,
+  output logic                          acc_we,
+  output logic          [ROW_IDX_W-1:0] acc_row,
+  output logic          [    SYM_W-1:0] acc_wdata
 );
 
   localparam int WORD_DEPTH = 2;
@@ -64,7 +64,7 @@ module spb_enc_scan
   localparam int WORD_SLOT_W = $clog2(EDGES_PER_WORD);
 
   typedef logic [EDGES_PER_WORD-1:0][EDGE_ENTRY_W-1:0] word_entries_t;
-  typedef logic [SYMS_PER_WORD-1:0][SYM_W-1:0]         sym_lanes_t;
+  typedef logic [SYMS_PER_WORD-1:0][SYM_W-1:0] sym_lanes_t;
 
   // Largest parity column of a row so far
   typedef struct packed {
@@ -238,15 +238,15 @@ module spb_enc_scan
   end
 
   spb_ram #(
-    .DEPTH (SYM_WORDS),
-    .WIDTH (SYM_WORD_W)
+    .DEPTH(SYM_WORDS),
+    .WIDTH(SYM_WORD_W)
   ) u_sym_ram (
-    .clk   (clk),
-    .req   (sym_we || s1_valid_q),
-    .we    (sym_we),
-    .addr  (sym_we ? sym_addr : s1_col_q[COL_W-1:$clog2(SYMS_PER_WORD)]),
-    .wdata (sym_wdata),
-    .rdata (sym_rdata)
+    .clk  (clk),
+    .req  (sym_we || s1_valid_q),
+    .we   (sym_we),
+    .addr (sym_we ? sym_addr : s1_col_q[COL_W-1:$clog2(SYMS_PER_WORD)]),
+    .wdata(sym_wdata),
+    .rdata(sym_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -343,11 +343,11 @@ module spb_enc_scan
   end
 
   spb_gf_mul u_sum_mul (
-    .gf256   (gf256),
-    .poly    (poly),
-    .a       (s3_coef_q),
-    .b       (s3_sym_q),
-    .product (s3_product)
+    .gf256  (gf256),
+    .poly   (poly),
+    .a      (s3_coef_q),
+    .b      (s3_sym_q),
+    .product(s3_product)
   );
 
   // ---------------------------------------------------------------------------
@@ -374,13 +374,13 @@ module spb_enc_scan
   end
 
   assign row_data = '{
-    row:        row_q,
-    sum:        sum_q ^ s4_product_q,
-    pivot_col:  s4_pivot_col_q,
-    pivot_edge: s4_pivot_edge_q,
-    pivot_link: s4_pivot_link_q,
-    count:      s4_pivot_count_q
-  };
+          row: row_q,
+          sum: sum_q ^ s4_product_q,
+          pivot_col: s4_pivot_col_q,
+          pivot_edge: s4_pivot_edge_q,
+          pivot_link: s4_pivot_link_q,
+          count: s4_pivot_count_q
+      };
 
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
@@ -408,35 +408,35 @@ module spb_enc_scan
   // Row finalize
   // ---------------------------------------------------------------------------
   spb_enc_final u_final (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .start            (start),
-    .start_rows       (start_rows),
-    .gf256            (gf256),
-    .poly             (poly),
-    .done             (finish),
-    .par_push         (s2_parity),
-    .par_data         (s2_par),
-    .par_count        (par_count),
-    .row_push         (s4_valid_q && s4_last_q),
-    .row_data         (row_data),
-    .row_coef         (s4_pivot_coef_q),
-    .row_count        (rowq_count),
-    .lookup_valid     (lookup_valid),
-    .lookup_ready     (lookup_ready),
-    .lookup_sym       (lookup_sym),
-    .lookup_rsp_valid (lookup_rsp_valid),
-    .lookup_rsp_ready (lookup_rsp_ready),
-    .lookup_rsp_inv   (lookup_rsp_inv),
-    .col_we           (col_we),
-    .col_addr         (col_addr),
-    .col_wdata        (col_wdata),
-    .edge_we          (edge_we),
-    .edge_addr        (edge_addr),
-    .edge_wdata       (edge_wdata),
-    .acc_we           (acc_we),
-    .acc_row          (acc_row),
-    .acc_wdata        (acc_wdata)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .start           (start),
+    .start_rows      (start_rows),
+    .gf256           (gf256),
+    .poly            (poly),
+    .done            (finish),
+    .par_push        (s2_parity),
+    .par_data        (s2_par),
+    .par_count       (par_count),
+    .row_push        (s4_valid_q && s4_last_q),
+    .row_data        (row_data),
+    .row_coef        (s4_pivot_coef_q),
+    .row_count       (rowq_count),
+    .lookup_valid    (lookup_valid),
+    .lookup_ready    (lookup_ready),
+    .lookup_sym      (lookup_sym),
+    .lookup_rsp_valid(lookup_rsp_valid),
+    .lookup_rsp_ready(lookup_rsp_ready),
+    .lookup_rsp_inv  (lookup_rsp_inv),
+    .col_we          (col_we),
+    .col_addr        (col_addr),
+    .col_wdata       (col_wdata),
+    .edge_we         (edge_we),
+    .edge_addr       (edge_addr),
+    .edge_wdata      (edge_wdata),
+    .acc_we          (acc_we),
+    .acc_row         (acc_row),
+    .acc_wdata       (acc_wdata)
   );
 
 endmodule

@@ -26,36 +26,36 @@ module spb_enc_solve
   import spb_pkg::*;
   import spb_enc_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Job
-  input  logic                  start,
-  input  logic [ROW_W-1:0]      start_rows,
-  input  logic [COL_W-1:0]      start_punct,
-  input  logic                  gf256,
-  input  logic [POLY_W-1:0]     poly,
+  input logic              start,
+  input logic [ ROW_W-1:0] start_rows,
+  input logic [ COL_W-1:0] start_punct,
+  input logic              gf256,
+  input logic [POLY_W-1:0] poly,
 
   // Encoder tables from the scan pass
-  input  logic                  col_we,
-  input  logic [ROW_IDX_W-1:0]  col_addr,
-  input  spb_enc_col_t          col_wdata,
-  input  logic                  edge_we,
-  input  logic [EDGE_W-1:0]     edge_addr,
-  input  spb_enc_edge_t         edge_wdata,
-  input  logic                  acc_we,
-  input  logic [ROW_IDX_W-1:0]  acc_row,
-  input  logic [SYM_W-1:0]      acc_wdata,
+  input logic                          col_we,
+  input logic          [ROW_IDX_W-1:0] col_addr,
+  input spb_enc_col_t                  col_wdata,
+  input logic                          edge_we,
+  input logic          [   EDGE_W-1:0] edge_addr,
+  input spb_enc_edge_t                 edge_wdata,
+  input logic                          acc_we,
+  input logic          [ROW_IDX_W-1:0] acc_row,
+  input logic          [    SYM_W-1:0] acc_wdata,
 
   // Transmitted parity symbols in column order
-  output logic                  sym_valid,
-  output logic [SYM_W-1:0]      sym_data,
-  output logic                  sym_last
+  output logic             sym_valid,
+  output logic [SYM_W-1:0] sym_data,
+  output logic             sym_last
 );
 
   localparam int COLQ_DEPTH = 4;
-  localparam int COLQ_AW    = $clog2(COLQ_DEPTH);
-  localparam int LANE_AW    = $clog2(SYMS_PER_WORD);
+  localparam int COLQ_AW = $clog2(COLQ_DEPTH);
+  localparam int LANE_AW = $clog2(SYMS_PER_WORD);
 
   typedef logic [SYMS_PER_WORD-1:0][SYM_W-1:0] block_t;
 
@@ -133,7 +133,7 @@ module spb_enc_solve
       if (colq_pop) begin
         colq_rd_q <= colq_rd_q + COLQ_AW'(1'b1);
       end
-      colq_count_q <= colq_count_q + (COLQ_AW+1)'(col_pending_q) - (COLQ_AW+1)'(colq_pop);
+      colq_count_q <= colq_count_q + (COLQ_AW + 1)'(col_pending_q) - (COLQ_AW + 1)'(colq_pop);
     end
   end
 
@@ -149,24 +149,24 @@ module spb_enc_solve
     end
     if (col_pending_q) begin
       colq_q[colq_wr_q] <= '{
-        rec:      col_rdata,
-        single:   col_rdata.first == col_rdata.pivot,
-        send:     col_send_q,
-        last_col: col_last_q
+          rec: col_rdata,
+          single: col_rdata.first == col_rdata.pivot,
+          send: col_send_q,
+          last_col: col_last_q
       };
     end
   end
 
   spb_ram #(
-    .DEPTH (M_MAX),
-    .WIDTH (ENC_COL_W)
+    .DEPTH(M_MAX),
+    .WIDTH(ENC_COL_W)
   ) u_col_ram (
-    .clk   (clk),
-    .req   (col_we || col_read),
-    .we    (col_we),
-    .addr  (col_we ? col_addr : col_idx_q[ROW_IDX_W-1:0]),
-    .wdata (col_wdata),
-    .rdata (col_rdata)
+    .clk  (clk),
+    .req  (col_we || col_read),
+    .we   (col_we),
+    .addr (col_we ? col_addr : col_idx_q[ROW_IDX_W-1:0]),
+    .wdata(col_wdata),
+    .rdata(col_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -232,15 +232,15 @@ module spb_enc_solve
   end
 
   spb_ram #(
-    .DEPTH (E_MAX),
-    .WIDTH (ENC_EDGE_W)
+    .DEPTH(E_MAX),
+    .WIDTH(ENC_EDGE_W)
   ) u_edge_ram (
-    .clk   (clk),
-    .req   (edge_we || edge_read),
-    .we    (edge_we),
-    .addr  (edge_we ? edge_addr : edge_read_addr),
-    .wdata (edge_wdata),
-    .rdata (edge_rdata)
+    .clk  (clk),
+    .req  (edge_we || edge_read),
+    .we   (edge_we),
+    .addr (edge_we ? edge_addr : edge_read_addr),
+    .wdata(edge_wdata),
+    .rdata(edge_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -324,12 +324,12 @@ module spb_enc_solve
     end
     if (pick_valid_q) begin
       loop_q <= '{
-        first:    pick_q.first,
-        push:     pick_q.push,
-        target:   pick_q.target,
-        coef:     pick_q.coef,
-        send:     pick_q.send,
-        last_col: pick_q.last_col
+          first: pick_q.first,
+          push: pick_q.push,
+          target: pick_q.target,
+          coef: pick_q.coef,
+          send: pick_q.send,
+          last_col: pick_q.last_col
       };
     end
   end
@@ -340,11 +340,11 @@ module spb_enc_solve
   logic [SYM_W-1:0] value_q;
 
   spb_gf_mul u_push_mul (
-    .gf256   (gf256),
-    .poly    (poly),
-    .a       (loop_q.coef),
-    .b       (value_q),
-    .product (push_value)
+    .gf256  (gf256),
+    .poly   (poly),
+    .a      (loop_q.coef),
+    .b      (value_q),
+    .product(push_value)
   );
 
   always_ff @(posedge clk) begin

@@ -12,48 +12,48 @@ module spb_encoder
   import spb_pkg::*;
   import spb_enc_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Job
-  input  logic                  job_valid,
-  output logic                  job_ready,
-  input  spb_job_t              job,
-  input  spb_prof_hdr_t         job_hdr,
-  input  spb_prof_derived_t     job_derived,
+  input  logic              job_valid,
+  output logic              job_ready,
+  input  spb_job_t          job,
+  input  spb_prof_hdr_t     job_hdr,
+  input  spb_prof_derived_t job_derived,
 
   // Information bits, K.m bits from bit 0
-  input  logic                  info_valid,
-  output logic                  info_ready,
-  input  logic [AXI_DW-1:0]     info_data,
-  input  logic                  info_last,
+  input  logic              info_valid,
+  output logic              info_ready,
+  input  logic [AXI_DW-1:0] info_data,
+  input  logic              info_last,
 
   // Edge-table read port
-  output logic                  et_req_valid,
-  input  logic                  et_req_ready,
-  output logic [COPY_W-1:0]     et_req_copy,
-  output logic [ETAB_AW-1:0]    et_req_addr,
-  input  logic                  et_rsp_valid,
-  input  spb_etab_word_t        et_rsp_data,
+  output logic                         et_req_valid,
+  input  logic                         et_req_ready,
+  output logic           [ COPY_W-1:0] et_req_copy,
+  output logic           [ETAB_AW-1:0] et_req_addr,
+  input  logic                         et_rsp_valid,
+  input  spb_etab_word_t               et_rsp_data,
 
   // Copy release
-  output logic                  rel_valid,
-  output logic [COPY_W-1:0]     rel_copy,
+  output logic              rel_valid,
+  output logic [COPY_W-1:0] rel_copy,
 
   // Codeword without the punctured parity columns
-  output logic                  cw_valid,
-  input  logic                  cw_ready,
-  output logic [AXI_DW-1:0]     cw_data,
-  output logic                  cw_last,
+  output logic              cw_valid,
+  input  logic              cw_ready,
+  output logic [AXI_DW-1:0] cw_data,
+  output logic              cw_last,
 
   // Completion
-  output logic                  done_valid,
-  input  logic                  done_ready,
-  output spb_cpl_t              done_cpl
+  output logic     done_valid,
+  input  logic     done_ready,
+  output spb_cpl_t done_cpl
 );
 
   localparam logic [FIELD_M_W-1:0] FIELD_GF256 = FIELD_M_W'(unsigned'(8));
-  localparam int                   BEAT_BITS_W = $clog2(BEAT_W);
+  localparam int BEAT_BITS_W = $clog2(BEAT_W);
 
   typedef enum logic [2:0] {
     ENC_IDLE,
@@ -215,22 +215,22 @@ module spb_encoder
   end
 
   spb_gf_tables u_gf_tables (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .build_valid      (build_pending_q),
-    .build_ready      (build_ready),
-    .build_gf256      (gf256_q),
-    .build_poly       (poly_q),
-    .lookup_valid     (lookup_valid),
-    .lookup_ready     (lookup_ready),
-    .lookup_sym       (lookup_sym),
-    .lookup_rsp_valid (lookup_rsp_valid),
-    .lookup_rsp_ready (lookup_rsp_ready),
-    .lookup_rsp_sym   (lookup_rsp_sym),
-    .lookup_rsp_inv   (lookup_rsp_inv),
-    .tables_valid     (tables_valid),
-    .tables_gf256     (tables_gf256),
-    .tables_primitive (tables_primitive)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .build_valid     (build_pending_q),
+    .build_ready     (build_ready),
+    .build_gf256     (gf256_q),
+    .build_poly      (poly_q),
+    .lookup_valid    (lookup_valid),
+    .lookup_ready    (lookup_ready),
+    .lookup_sym      (lookup_sym),
+    .lookup_rsp_valid(lookup_rsp_valid),
+    .lookup_rsp_ready(lookup_rsp_ready),
+    .lookup_rsp_sym  (lookup_rsp_sym),
+    .lookup_rsp_inv  (lookup_rsp_inv),
+    .tables_valid    (tables_valid),
+    .tables_gf256    (tables_gf256),
+    .tables_primitive(tables_primitive)
   );
 
   // ---------------------------------------------------------------------------
@@ -245,24 +245,24 @@ module spb_encoder
   logic [BEAT_W-1:0]      info_tail;
 
   spb_enc_info u_info (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .start       (state_q == ENC_SETUP),
-    .start_gf256 (gf256_q),
-    .start_k     (k_q),
-    .start_bits  (info_bits),
-    .done        (info_done),
-    .info_valid  (info_valid),
-    .info_ready  (info_ready),
-    .info_data   (info_data),
-    .info_last   (info_last),
-    .sym_we      (sym_we),
-    .sym_addr    (sym_addr),
-    .sym_wdata   (sym_wdata),
-    .beat_we     (info_beat_we),
-    .beat_addr   (info_beat_addr),
-    .beat_wdata  (info_beat_wdata),
-    .tail        (info_tail)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (state_q == ENC_SETUP),
+    .start_gf256(gf256_q),
+    .start_k    (k_q),
+    .start_bits (info_bits),
+    .done       (info_done),
+    .info_valid (info_valid),
+    .info_ready (info_ready),
+    .info_data  (info_data),
+    .info_last  (info_last),
+    .sym_we     (sym_we),
+    .sym_addr   (sym_addr),
+    .sym_wdata  (sym_wdata),
+    .beat_we    (info_beat_we),
+    .beat_addr  (info_beat_addr),
+    .beat_wdata (info_beat_wdata),
+    .tail       (info_tail)
   );
 
   // ---------------------------------------------------------------------------
@@ -280,42 +280,42 @@ module spb_encoder
   logic [SYM_W-1:0]     acc_wdata;
 
   spb_enc_scan u_scan (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .start            (state_q == ENC_SETUP),
-    .start_copy       (copy_q),
-    .start_edges      (edges_q),
-    .start_k          (k_q),
-    .start_rows       (rows_q),
-    .go               (state_q == ENC_SCAN),
-    .gf256            (gf256_q),
-    .poly             (poly_q),
-    .done             (scan_done),
-    .et_req_valid     (et_req_valid),
-    .et_req_ready     (et_req_ready),
-    .et_req_copy      (et_req_copy),
-    .et_req_addr      (et_req_addr),
-    .et_rsp_valid     (et_rsp_valid),
-    .et_rsp_data      (et_rsp_data),
-    .rel_valid        (scan_rel),
-    .sym_we           (sym_we),
-    .sym_addr         (sym_addr),
-    .sym_wdata        (sym_wdata),
-    .lookup_valid     (lookup_valid),
-    .lookup_ready     (lookup_ready),
-    .lookup_sym       (lookup_sym),
-    .lookup_rsp_valid (lookup_rsp_valid),
-    .lookup_rsp_ready (lookup_rsp_ready),
-    .lookup_rsp_inv   (lookup_rsp_inv),
-    .col_we           (col_we),
-    .col_addr         (col_addr),
-    .col_wdata        (col_wdata),
-    .edge_we          (edge_we),
-    .edge_addr        (edge_addr),
-    .edge_wdata       (edge_wdata),
-    .acc_we           (acc_we),
-    .acc_row          (acc_row),
-    .acc_wdata        (acc_wdata)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .start           (state_q == ENC_SETUP),
+    .start_copy      (copy_q),
+    .start_edges     (edges_q),
+    .start_k         (k_q),
+    .start_rows      (rows_q),
+    .go              (state_q == ENC_SCAN),
+    .gf256           (gf256_q),
+    .poly            (poly_q),
+    .done            (scan_done),
+    .et_req_valid    (et_req_valid),
+    .et_req_ready    (et_req_ready),
+    .et_req_copy     (et_req_copy),
+    .et_req_addr     (et_req_addr),
+    .et_rsp_valid    (et_rsp_valid),
+    .et_rsp_data     (et_rsp_data),
+    .rel_valid       (scan_rel),
+    .sym_we          (sym_we),
+    .sym_addr        (sym_addr),
+    .sym_wdata       (sym_wdata),
+    .lookup_valid    (lookup_valid),
+    .lookup_ready    (lookup_ready),
+    .lookup_sym      (lookup_sym),
+    .lookup_rsp_valid(lookup_rsp_valid),
+    .lookup_rsp_ready(lookup_rsp_ready),
+    .lookup_rsp_inv  (lookup_rsp_inv),
+    .col_we          (col_we),
+    .col_addr        (col_addr),
+    .col_wdata       (col_wdata),
+    .edge_we         (edge_we),
+    .edge_addr       (edge_addr),
+    .edge_wdata      (edge_wdata),
+    .acc_we          (acc_we),
+    .acc_row         (acc_row),
+    .acc_wdata       (acc_wdata)
   );
 
   assign rel_valid = scan_rel || refuse_rel_q;
@@ -335,62 +335,62 @@ module spb_encoder
   assign solve_start = state_q == ENC_SCAN && scan_done;
 
   spb_enc_solve u_solve (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .start       (solve_start),
-    .start_rows  (rows_q),
-    .start_punct (punct_q),
-    .gf256       (gf256_q),
-    .poly        (poly_q),
-    .col_we      (col_we),
-    .col_addr    (col_addr),
-    .col_wdata   (col_wdata),
-    .edge_we     (edge_we),
-    .edge_addr   (edge_addr),
-    .edge_wdata  (edge_wdata),
-    .acc_we      (acc_we),
-    .acc_row     (acc_row),
-    .acc_wdata   (acc_wdata),
-    .sym_valid   (par_valid),
-    .sym_data    (par_data),
-    .sym_last    (par_last)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (solve_start),
+    .start_rows (rows_q),
+    .start_punct(punct_q),
+    .gf256      (gf256_q),
+    .poly       (poly_q),
+    .col_we     (col_we),
+    .col_addr   (col_addr),
+    .col_wdata  (col_wdata),
+    .edge_we    (edge_we),
+    .edge_addr  (edge_addr),
+    .edge_wdata (edge_wdata),
+    .acc_we     (acc_we),
+    .acc_row    (acc_row),
+    .acc_wdata  (acc_wdata),
+    .sym_valid  (par_valid),
+    .sym_data   (par_data),
+    .sym_last   (par_last)
   );
 
   spb_enc_pack u_pack (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .start       (solve_start),
-    .start_gf256 (gf256_q),
-    .start_bits  (info_bits_q),
-    .start_tail  (info_tail),
-    .done        (pack_done),
-    .sym_valid   (par_valid),
-    .sym_data    (par_data),
-    .sym_last    (par_last),
-    .beat_we     (pack_beat_we),
-    .beat_addr   (pack_beat_addr),
-    .beat_wdata  (pack_beat_wdata)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (solve_start),
+    .start_gf256(gf256_q),
+    .start_bits (info_bits_q),
+    .start_tail (info_tail),
+    .done       (pack_done),
+    .sym_valid  (par_valid),
+    .sym_data   (par_data),
+    .sym_last   (par_last),
+    .beat_we    (pack_beat_we),
+    .beat_addr  (pack_beat_addr),
+    .beat_wdata (pack_beat_wdata)
   );
 
   // ---------------------------------------------------------------------------
   // Codeword stream
   // ---------------------------------------------------------------------------
   spb_enc_out u_out (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .info_we     (info_beat_we),
-    .info_addr   (info_beat_addr),
-    .info_wdata  (info_beat_wdata),
-    .pack_we     (pack_beat_we),
-    .pack_addr   (pack_beat_addr),
-    .pack_wdata  (pack_beat_wdata),
-    .start       (state_q == ENC_SOLVE && pack_done),
-    .start_beats (beats_q),
-    .done        (out_done),
-    .cw_valid    (cw_valid),
-    .cw_ready    (cw_ready),
-    .cw_data     (cw_data),
-    .cw_last     (cw_last)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .info_we    (info_beat_we),
+    .info_addr  (info_beat_addr),
+    .info_wdata (info_beat_wdata),
+    .pack_we    (pack_beat_we),
+    .pack_addr  (pack_beat_addr),
+    .pack_wdata (pack_beat_wdata),
+    .start      (state_q == ENC_SOLVE && pack_done),
+    .start_beats(beats_q),
+    .done       (out_done),
+    .cw_valid   (cw_valid),
+    .cw_ready   (cw_ready),
+    .cw_data    (cw_data),
+    .cw_last    (cw_last)
   );
 
 endmodule

@@ -8,43 +8,43 @@ module spb_fb_out
   import spb_pkg::*;
   import spb_cn_pkg::*;
 (
-  input  logic                                           clk,
-  input  logic                                           rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                                           in_take,
-  input  spb_edge_tag_t                                  in_tag,
-  output logic                                           in_tag_room,
+  input  logic          in_take,
+  input  spb_edge_tag_t in_tag,
+  output logic          in_tag_room,
 
-  input  logic            [FB_ROWS-1:0]                  row_active_q,
-  input  logic            [FB_ROWS-1:0]                  row_open_q,
-  input  logic            [FB_ROWS-1:0][DEG_W-1:0]       row_edges_q,
-  input  logic [FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
-  input  logic            [FB_ROW_W-1:0]                 row_head_q,
+  input logic [ FB_ROWS-1:0]                             row_active_q,
+  input logic [ FB_ROWS-1:0]                             row_open_q,
+  input logic [ FB_ROWS-1:0][   DEG_W-1:0]               row_edges_q,
+  input logic [ FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
+  input logic [FB_ROW_W-1:0]                             row_head_q,
 
-  output logic                                           out_read,
-  output logic                                           out_from_input,
-  output logic            [FB_INDEX_W-1:0]               out_index,
-  input  spb_msg_t                                       out_read_msg,
-  input  logic                                           out_port_busy,
-  input  logic                                           wb_valid_q,
-  input  spb_fb_kind_e                                   wb_bank_q,
-  input  logic            [FB_ROW_W-1:0]                 wb_row_q,
-  input  logic            [FB_INDEX_W-1:0]               wb_index_q,
-  output logic                                           retire,
+  output logic                          out_read,
+  output logic                          out_from_input,
+  output logic         [FB_INDEX_W-1:0] out_index,
+  input  spb_msg_t                      out_read_msg,
+  input  logic                          out_port_busy,
+  input  logic                          wb_valid_q,
+  input  spb_fb_kind_e                  wb_bank_q,
+  input  logic         [  FB_ROW_W-1:0] wb_row_q,
+  input  logic         [FB_INDEX_W-1:0] wb_index_q,
+  output logic                          retire,
 
-  output logic                                           out_valid,
-  input  logic                                           out_ready,
-  output spb_msg_t                                       out_msg,
-  output spb_edge_tag_t                                  out_tag
+  output logic          out_valid,
+  input  logic          out_ready,
+  output spb_msg_t      out_msg,
+  output spb_edge_tag_t out_tag
 );
 
   localparam int TAG_PTR_W = $clog2(FB_TAGS);
   localparam int TAG_CNT_W = $clog2(FB_TAGS + 1);
 
-  localparam logic [TAG_CNT_W-1:0]  TAG_TOTAL = TAG_CNT_W'(FB_TAGS);
-  localparam logic [TAG_PTR_W-1:0]  TAG_ONE   = TAG_PTR_W'(1);
-  localparam logic [DEG_W-1:0]      DEG_ONE   = DEG_W'(1);
-  localparam logic [DEG_W-1:0]      DEG_TWO   = DEG_W'(2);
+  localparam logic [TAG_CNT_W-1:0] TAG_TOTAL = TAG_CNT_W'(FB_TAGS);
+  localparam logic [TAG_PTR_W-1:0] TAG_ONE = TAG_PTR_W'(1);
+  localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
+  localparam logic [DEG_W-1:0] DEG_TWO = DEG_W'(2);
   localparam logic [FB_INDEX_W-1:0] INDEX_ONE = FB_INDEX_W'(1);
 
   // Tag pointers wrap by overflow
@@ -78,7 +78,7 @@ module spb_fb_out
     end else if (out_index_q == '0) begin
       out_done = row_done_q[row_head_q][FB_B][INDEX_ONE];
     end else if (out_last) begin
-      out_done = row_done_q[row_head_q][FB_F][out_degree - DEG_TWO];
+      out_done = row_done_q[row_head_q][FB_F][out_degree-DEG_TWO];
     end else begin
       out_done = row_done_q[row_head_q][FB_V][out_index_q];
     end
@@ -133,16 +133,16 @@ module spb_fb_out
   end
 
   spb_ram_1r1w #(
-    .DEPTH (FB_TAGS),
-    .WIDTH (EDGE_TAG_W)
+    .DEPTH(FB_TAGS),
+    .WIDTH(EDGE_TAG_W)
   ) u_tags (
-    .clk     (clk),
-    .rd_req  (out_read),
-    .rd_addr (tag_read_q),
-    .rd_data (tag_data),
-    .wr_req  (in_take),
-    .wr_addr (tag_write_q),
-    .wr_data (in_tag)
+    .clk    (clk),
+    .rd_req (out_read),
+    .rd_addr(tag_read_q),
+    .rd_data(tag_data),
+    .wr_req (in_take),
+    .wr_addr(tag_write_q),
+    .wr_data(in_tag)
   );
 
   // ---------------------------------------------------------------------------

@@ -9,34 +9,34 @@ module spb_fb_pick
   import spb_pkg::*;
   import spb_cn_pkg::*;
 (
-  input  logic                                           clk,
-  input  logic                                           rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic            [FB_ROWS-1:0]                  row_active_q,
-  input  logic            [FB_ROWS-1:0]                  row_open_q,
-  input  logic            [FB_ROWS-1:0][DEG_W-1:0]       row_edges_q,
-  input  spb_engine_cfg_t [FB_ROWS-1:0]                  row_cfg_q,
-  input  spb_fb_step_t    [FB_ROWS-1:0]                  row_step_q,
-  input  logic [FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
-  input  logic            [FB_ROW_W-1:0]                 row_head_q,
+  input logic            [ FB_ROWS-1:0]                             row_active_q,
+  input logic            [ FB_ROWS-1:0]                             row_open_q,
+  input logic            [ FB_ROWS-1:0][   DEG_W-1:0]               row_edges_q,
+  input spb_engine_cfg_t [ FB_ROWS-1:0]                             row_cfg_q,
+  input spb_fb_step_t    [ FB_ROWS-1:0]                             row_step_q,
+  input logic            [ FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
+  input logic            [FB_ROW_W-1:0]                             row_head_q,
 
-  input  logic            [FB_ENGINES-1:0]               engine_ready_ahead,
+  input logic [FB_ENGINES-1:0] engine_ready_ahead,
 
-  output logic                                           pick,
-  output logic            [FB_ROW_W-1:0]                 pick_row,
+  output logic                pick,
+  output logic [FB_ROW_W-1:0] pick_row,
 
-  output logic                                           sel_valid_q,
-  output logic            [FB_ROW_W-1:0]                 sel_row_q,
-  output spb_fb_msg_id_t                                 sel_a_q,
-  output spb_fb_msg_id_t                                 sel_b_q,
+  output logic                          sel_valid_q,
+  output logic           [FB_ROW_W-1:0] sel_row_q,
+  output spb_fb_msg_id_t                sel_a_q,
+  output spb_fb_msg_id_t                sel_b_q,
 
-  output logic                                           op_valid_q,
-  output logic            [FB_ENGINE_W-1:0]              op_engine_q,
-  output spb_fb_key_t                                    op_key_q,
-  output spb_engine_cfg_t                                op_cfg_q
+  output logic                              op_valid_q,
+  output logic            [FB_ENGINE_W-1:0] op_engine_q,
+  output spb_fb_key_t                       op_key_q,
+  output spb_engine_cfg_t                   op_cfg_q
 );
 
-  localparam logic [DEG_W-1:0]      DEG_ONE   = DEG_W'(1);
+  localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
   localparam logic [FB_INDEX_W-1:0] INDEX_ONE = FB_INDEX_W'(1);
 
   if (ECN_LOAD_AHEAD != 3) begin : g_ahead_check

@@ -9,37 +9,37 @@ module spb_fb_rows
   import spb_pkg::*;
   import spb_cn_pkg::*;
 (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                                        in_take,
-  input  logic                                        in_last,
-  input  spb_engine_cfg_t                             in_cfg,
-  output logic            [FB_ROW_W-1:0]              in_row,
-  output logic            [FB_INDEX_W-1:0]            in_index,
-  output logic                                        in_row_room,
+  input  logic                             in_take,
+  input  logic                             in_last,
+  input  spb_engine_cfg_t                  in_cfg,
+  output logic            [  FB_ROW_W-1:0] in_row,
+  output logic            [FB_INDEX_W-1:0] in_index,
+  output logic                             in_row_room,
 
-  input  logic                                        pick,
-  input  logic            [FB_ROW_W-1:0]              pick_row,
+  input logic                pick,
+  input logic [FB_ROW_W-1:0] pick_row,
 
-  input  logic                                        wb_take,
-  input  spb_fb_key_t                                 wb_key,
+  input logic        wb_take,
+  input spb_fb_key_t wb_key,
 
-  input  logic                                        retire,
+  input logic retire,
 
-  output logic            [FB_ROWS-1:0]               row_active_q,
-  output logic            [FB_ROWS-1:0]               row_open_q,
-  output logic            [FB_ROWS-1:0][DEG_W-1:0]    row_edges_q,
-  output spb_engine_cfg_t [FB_ROWS-1:0]               row_cfg_q,
-  output spb_fb_step_t    [FB_ROWS-1:0]               row_step_q,
-  output logic [FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
-  output logic            [FB_ROW_W-1:0]              row_head_q
+  output logic            [ FB_ROWS-1:0]                             row_active_q,
+  output logic            [ FB_ROWS-1:0]                             row_open_q,
+  output logic            [ FB_ROWS-1:0][   DEG_W-1:0]               row_edges_q,
+  output spb_engine_cfg_t [ FB_ROWS-1:0]                             row_cfg_q,
+  output spb_fb_step_t    [ FB_ROWS-1:0]                             row_step_q,
+  output logic            [ FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
+  output logic            [FB_ROW_W-1:0]                             row_head_q
 );
 
-  localparam logic [FB_ROW_W:0]    ROW_TOTAL = (FB_ROW_W + 1)'(FB_ROWS);
-  localparam logic [DEG_W-1:0]     DEG_ONE   = DEG_W'(1);
-  localparam logic [FB_STEP_W-1:0] STEP_ONE  = FB_STEP_W'(1);
-  localparam logic [FB_ROW_W-1:0]  ROW_ONE   = FB_ROW_W'(1);
+  localparam logic [FB_ROW_W:0] ROW_TOTAL = (FB_ROW_W + 1)'(FB_ROWS);
+  localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
+  localparam logic [FB_STEP_W-1:0] STEP_ONE = FB_STEP_W'(1);
+  localparam logic [FB_ROW_W-1:0] ROW_ONE = FB_ROW_W'(1);
 
   // Row pointers wrap by overflow
   if ((FB_ROWS & (FB_ROWS - 1)) != 0) begin : g_size_check
@@ -64,9 +64,9 @@ module spb_fb_rows
   assign in_row_room = !in_new_row || (row_count_q != ROW_TOTAL);
 
   spb_fb_sched_rom u_first_step (
-    .degree (in_index + DEG_ONE),
-    .index  ('0),
-    .step   (in_first_step)
+    .degree(in_index + DEG_ONE),
+    .index ('0),
+    .step  (in_first_step)
   );
 
   // ---------------------------------------------------------------------------
@@ -76,9 +76,9 @@ module spb_fb_rows
 
   for (genvar r = 0; r < FB_ROWS; r++) begin : g_row_rom
     spb_fb_sched_rom u_next_step (
-      .degree (row_edges_q[r]),
-      .index  (row_ptr_q[r] + STEP_ONE),
-      .step   (row_next_step[r])
+      .degree(row_edges_q[r]),
+      .index (row_ptr_q[r] + STEP_ONE),
+      .step  (row_next_step[r])
     );
   end
 

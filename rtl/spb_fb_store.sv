@@ -13,33 +13,33 @@ module spb_fb_store
   import spb_pkg::*;
   import spb_cn_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                  in_write,
-  input  logic [FB_ROW_W-1:0]   in_row,
-  input  logic [FB_INDEX_W-1:0] in_index,
-  input  spb_msg_t              in_msg,
+  input logic                      in_write,
+  input logic     [  FB_ROW_W-1:0] in_row,
+  input logic     [FB_INDEX_W-1:0] in_index,
+  input spb_msg_t                  in_msg,
 
-  input  logic                  wb_write,
-  input  spb_fb_kind_e          wb_bank,
-  input  logic [FB_ROW_W-1:0]   wb_row,
-  input  logic [FB_INDEX_W-1:0] wb_index,
-  input  spb_msg_t              wb_msg,
+  input logic                          wb_write,
+  input spb_fb_kind_e                  wb_bank,
+  input logic         [  FB_ROW_W-1:0] wb_row,
+  input logic         [FB_INDEX_W-1:0] wb_index,
+  input spb_msg_t                      wb_msg,
 
-  input  logic                  sel_valid,
-  input  logic [FB_ROW_W-1:0]   sel_row,
-  input  spb_fb_msg_id_t        sel_a,
-  input  spb_fb_msg_id_t        sel_b,
-  output spb_msg_t              op_a_q,
-  output spb_msg_t              op_b_q,
+  input  logic                          sel_valid,
+  input  logic           [FB_ROW_W-1:0] sel_row,
+  input  spb_fb_msg_id_t                sel_a,
+  input  spb_fb_msg_id_t                sel_b,
+  output spb_msg_t                      op_a_q,
+  output spb_msg_t                      op_b_q,
 
-  input  logic                  out_read,
-  input  logic                  out_from_input,
-  input  logic [FB_ROW_W-1:0]   out_row,
-  input  logic [FB_INDEX_W-1:0] out_index,
-  output spb_msg_t              out_read_msg,
-  output logic                  out_port_busy
+  input  logic                      out_read,
+  input  logic                      out_from_input,
+  input  logic     [  FB_ROW_W-1:0] out_row,
+  input  logic     [FB_INDEX_W-1:0] out_index,
+  output spb_msg_t                  out_read_msg,
+  output logic                      out_port_busy
 );
 
   typedef logic [FB_ADDR_W-1:0] addr_t;
@@ -84,68 +84,68 @@ module spb_fb_store
   // Banks
   // ---------------------------------------------------------------------------
   spb_ram_1r1w #(
-    .DEPTH (FB_DEPTH),
-    .WIDTH (MSG_W)
+    .DEPTH(FB_DEPTH),
+    .WIDTH(MSG_W)
   ) u_input_a (
-    .clk     (clk),
-    .rd_req  (ua_read),
-    .rd_addr (ua_read_addr),
-    .rd_data (ua_data),
-    .wr_req  (in_write),
-    .wr_addr (in_addr),
-    .wr_data (in_msg)
+    .clk    (clk),
+    .rd_req (ua_read),
+    .rd_addr(ua_read_addr),
+    .rd_data(ua_data),
+    .wr_req (in_write),
+    .wr_addr(in_addr),
+    .wr_data(in_msg)
   );
 
   spb_ram_1r1w #(
-    .DEPTH (FB_DEPTH),
-    .WIDTH (MSG_W)
+    .DEPTH(FB_DEPTH),
+    .WIDTH(MSG_W)
   ) u_input_b (
-    .clk     (clk),
-    .rd_req  (ub_read),
-    .rd_addr (ub_read_addr),
-    .rd_data (ub_data),
-    .wr_req  (in_write),
-    .wr_addr (in_addr),
-    .wr_data (in_msg)
+    .clk    (clk),
+    .rd_req (ub_read),
+    .rd_addr(ub_read_addr),
+    .rd_data(ub_data),
+    .wr_req (in_write),
+    .wr_addr(in_addr),
+    .wr_data(in_msg)
   );
 
   spb_ram_1r1w #(
-    .DEPTH (FB_DEPTH),
-    .WIDTH (MSG_W)
+    .DEPTH(FB_DEPTH),
+    .WIDTH(MSG_W)
   ) u_forward (
-    .clk     (clk),
-    .rd_req  (f_read),
-    .rd_addr (f_read_addr),
-    .rd_data (f_data),
-    .wr_req  (wb_write && (wb_bank == FB_F)),
-    .wr_addr (wb_addr),
-    .wr_data (wb_msg)
+    .clk    (clk),
+    .rd_req (f_read),
+    .rd_addr(f_read_addr),
+    .rd_data(f_data),
+    .wr_req (wb_write && (wb_bank == FB_F)),
+    .wr_addr(wb_addr),
+    .wr_data(wb_msg)
   );
 
   spb_ram_1r1w #(
-    .DEPTH (FB_DEPTH),
-    .WIDTH (MSG_W)
+    .DEPTH(FB_DEPTH),
+    .WIDTH(MSG_W)
   ) u_backward (
-    .clk     (clk),
-    .rd_req  (b_read),
-    .rd_addr (b_read_addr),
-    .rd_data (b_data),
-    .wr_req  (wb_write && (wb_bank == FB_B)),
-    .wr_addr (wb_addr),
-    .wr_data (wb_msg)
+    .clk    (clk),
+    .rd_req (b_read),
+    .rd_addr(b_read_addr),
+    .rd_data(b_data),
+    .wr_req (wb_write && (wb_bank == FB_B)),
+    .wr_addr(wb_addr),
+    .wr_data(wb_msg)
   );
 
   spb_ram_1r1w #(
-    .DEPTH (FB_DEPTH),
-    .WIDTH (MSG_W)
+    .DEPTH(FB_DEPTH),
+    .WIDTH(MSG_W)
   ) u_result (
-    .clk     (clk),
-    .rd_req  (out_read && !out_from_input),
-    .rd_addr (v_read_addr),
-    .rd_data (v_data),
-    .wr_req  (wb_write && (wb_bank == FB_V)),
-    .wr_addr (wb_addr),
-    .wr_data (wb_msg)
+    .clk    (clk),
+    .rd_req (out_read && !out_from_input),
+    .rd_addr(v_read_addr),
+    .rd_data(v_data),
+    .wr_req (wb_write && (wb_bank == FB_V)),
+    .wr_addr(wb_addr),
+    .wr_data(wb_msg)
   );
 
   // ---------------------------------------------------------------------------

@@ -11,8 +11,8 @@ module spb_fb_unit
   import spb_pkg::*;
   import spb_cn_pkg::*;
 (
-  input  logic            clk,
-  input  logic            rst_n,
+  input logic clk,
+  input logic rst_n,
 
   input  logic            in_valid,
   output logic            in_ready,
@@ -20,18 +20,18 @@ module spb_fb_unit
   input  spb_engine_cfg_t in_cfg,
   input  spb_edge_tag_t   in_tag,
 
-  output logic            out_valid,
-  input  logic            out_ready,
-  output spb_msg_t        out_msg,
-  output spb_edge_tag_t   out_tag
+  output logic          out_valid,
+  input  logic          out_ready,
+  output spb_msg_t      out_msg,
+  output spb_edge_tag_t out_tag
 );
 
   // The unit has no parameters, so that a simulation build can compile it once
   // for all lanes.
   localparam int KEY_W = $bits(spb_fb_key_t);
 
-  localparam logic [DEG_W-1:0]      DEG_ONE   = DEG_W'(1);
-  localparam logic [DEG_W-1:0]      DEG_TWO   = DEG_W'(2);
+  localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
+  localparam logic [DEG_W-1:0] DEG_TWO = DEG_W'(2);
   localparam logic [FB_INDEX_W-1:0] INDEX_ONE = FB_INDEX_W'(1);
 
   // ---------------------------------------------------------------------------
@@ -61,26 +61,26 @@ module spb_fb_unit
   assign in_take  = in_valid && in_ready;
 
   spb_fb_rows u_rows (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .in_take      (in_take),
-    .in_last      (in_tag.pos_last),
-    .in_cfg       (in_cfg),
-    .in_row       (in_row),
-    .in_index     (in_index),
-    .in_row_room  (in_row_room),
-    .pick         (pick),
-    .pick_row     (pick_row),
-    .wb_take      (result_take),
-    .wb_key       (result_key),
-    .retire       (retire),
-    .row_active_q (row_active_q),
-    .row_open_q   (row_open_q),
-    .row_edges_q  (row_edges_q),
-    .row_cfg_q    (row_cfg_q),
-    .row_step_q   (row_step_q),
-    .row_done_q   (row_done_q),
-    .row_head_q   (row_head_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_take     (in_take),
+    .in_last     (in_tag.pos_last),
+    .in_cfg      (in_cfg),
+    .in_row      (in_row),
+    .in_index    (in_index),
+    .in_row_room (in_row_room),
+    .pick        (pick),
+    .pick_row    (pick_row),
+    .wb_take     (result_take),
+    .wb_key      (result_key),
+    .retire      (retire),
+    .row_active_q(row_active_q),
+    .row_open_q  (row_open_q),
+    .row_edges_q (row_edges_q),
+    .row_cfg_q   (row_cfg_q),
+    .row_step_q  (row_step_q),
+    .row_done_q  (row_done_q),
+    .row_head_q  (row_head_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -97,26 +97,26 @@ module spb_fb_unit
   spb_engine_cfg_t                   op_cfg_q;
 
   spb_fb_pick u_pick (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .row_active_q       (row_active_q),
-    .row_open_q         (row_open_q),
-    .row_edges_q        (row_edges_q),
-    .row_cfg_q          (row_cfg_q),
-    .row_step_q         (row_step_q),
-    .row_done_q         (row_done_q),
-    .row_head_q         (row_head_q),
-    .engine_ready_ahead (engine_ready_ahead),
-    .pick               (pick),
-    .pick_row           (pick_row),
-    .sel_valid_q        (sel_valid_q),
-    .sel_row_q          (sel_row_q),
-    .sel_a_q            (sel_a_q),
-    .sel_b_q            (sel_b_q),
-    .op_valid_q         (op_valid_q),
-    .op_engine_q        (op_engine_q),
-    .op_key_q           (op_key_q),
-    .op_cfg_q           (op_cfg_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .row_active_q      (row_active_q),
+    .row_open_q        (row_open_q),
+    .row_edges_q       (row_edges_q),
+    .row_cfg_q         (row_cfg_q),
+    .row_step_q        (row_step_q),
+    .row_done_q        (row_done_q),
+    .row_head_q        (row_head_q),
+    .engine_ready_ahead(engine_ready_ahead),
+    .pick              (pick),
+    .pick_row          (pick_row),
+    .sel_valid_q       (sel_valid_q),
+    .sel_row_q         (sel_row_q),
+    .sel_a_q           (sel_a_q),
+    .sel_b_q           (sel_b_q),
+    .op_valid_q        (op_valid_q),
+    .op_engine_q       (op_engine_q),
+    .op_key_q          (op_key_q),
+    .op_cfg_q          (op_cfg_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -125,10 +125,7 @@ module spb_fb_unit
   logic        [FB_ENGINES-1:0] engine_in_valid;
   // A step goes to an engine only after the engine has announced that it will
   // take it, so the engine's ready is read only by the bound checker.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic        [FB_ENGINES-1:0] engine_in_ready;
-`pragma diagnostic pop
   logic        [FB_ENGINES-1:0] engine_out_valid;
   logic        [FB_ENGINES-1:0] engine_out_ready;
   spb_msg_t    [FB_ENGINES-1:0] engine_out_msg;
@@ -142,21 +139,21 @@ module spb_fb_unit
     assign engine_in_valid[e] = op_valid_q && (op_engine_q == ENGINE);
 
     spb_ecn #(
-      .TAG_BITS (KEY_W)
+      .TAG_BITS(KEY_W)
     ) u_ecn (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .in_valid       (engine_in_valid[e]),
-      .in_ready       (engine_in_ready[e]),
-      .in_ready_ahead (engine_ready_ahead[e]),
-      .in_a           (op_a_q),
-      .in_b           (op_b_q),
-      .in_cfg         (op_cfg_q),
-      .in_tag         (op_key_q),
-      .out_valid      (engine_out_valid[e]),
-      .out_ready      (engine_out_ready[e]),
-      .out_msg        (engine_out_msg[e]),
-      .out_tag        (engine_out_key[e])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (engine_in_valid[e]),
+      .in_ready      (engine_in_ready[e]),
+      .in_ready_ahead(engine_ready_ahead[e]),
+      .in_a          (op_a_q),
+      .in_b          (op_b_q),
+      .in_cfg        (op_cfg_q),
+      .in_tag        (op_key_q),
+      .out_valid     (engine_out_valid[e]),
+      .out_ready     (engine_out_ready[e]),
+      .out_msg       (engine_out_msg[e]),
+      .out_tag       (engine_out_key[e])
     );
   end
 
@@ -234,59 +231,59 @@ module spb_fb_unit
   logic                  out_port_busy;
 
   spb_fb_store u_store (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .in_write       (in_take),
-    .in_row         (in_row),
-    .in_index       (in_index),
-    .in_msg         (in_msg),
-    .wb_write       (wb_valid_q),
-    .wb_bank        (wb_bank_q),
-    .wb_row         (wb_row_q),
-    .wb_index       (wb_index_q),
-    .wb_msg         (wb_msg_q),
-    .sel_valid      (sel_valid_q),
-    .sel_row        (sel_row_q),
-    .sel_a          (sel_a_q),
-    .sel_b          (sel_b_q),
-    .op_a_q         (op_a_q),
-    .op_b_q         (op_b_q),
-    .out_read       (out_read),
-    .out_from_input (out_from_input),
-    .out_row        (row_head_q),
-    .out_index      (out_index),
-    .out_read_msg   (out_read_msg),
-    .out_port_busy  (out_port_busy)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_write      (in_take),
+    .in_row        (in_row),
+    .in_index      (in_index),
+    .in_msg        (in_msg),
+    .wb_write      (wb_valid_q),
+    .wb_bank       (wb_bank_q),
+    .wb_row        (wb_row_q),
+    .wb_index      (wb_index_q),
+    .wb_msg        (wb_msg_q),
+    .sel_valid     (sel_valid_q),
+    .sel_row       (sel_row_q),
+    .sel_a         (sel_a_q),
+    .sel_b         (sel_b_q),
+    .op_a_q        (op_a_q),
+    .op_b_q        (op_b_q),
+    .out_read      (out_read),
+    .out_from_input(out_from_input),
+    .out_row       (row_head_q),
+    .out_index     (out_index),
+    .out_read_msg  (out_read_msg),
+    .out_port_busy (out_port_busy)
   );
 
   // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
   spb_fb_out u_out (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .in_take        (in_take),
-    .in_tag         (in_tag),
-    .in_tag_room    (in_tag_room),
-    .row_active_q   (row_active_q),
-    .row_open_q     (row_open_q),
-    .row_edges_q    (row_edges_q),
-    .row_done_q     (row_done_q),
-    .row_head_q     (row_head_q),
-    .out_read       (out_read),
-    .out_from_input (out_from_input),
-    .out_index      (out_index),
-    .out_read_msg   (out_read_msg),
-    .out_port_busy  (out_port_busy),
-    .wb_valid_q     (wb_valid_q),
-    .wb_bank_q      (wb_bank_q),
-    .wb_row_q       (wb_row_q),
-    .wb_index_q     (wb_index_q),
-    .retire         (retire),
-    .out_valid      (out_valid),
-    .out_ready      (out_ready),
-    .out_msg        (out_msg),
-    .out_tag        (out_tag)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_take       (in_take),
+    .in_tag        (in_tag),
+    .in_tag_room   (in_tag_room),
+    .row_active_q  (row_active_q),
+    .row_open_q    (row_open_q),
+    .row_edges_q   (row_edges_q),
+    .row_done_q    (row_done_q),
+    .row_head_q    (row_head_q),
+    .out_read      (out_read),
+    .out_from_input(out_from_input),
+    .out_index     (out_index),
+    .out_read_msg  (out_read_msg),
+    .out_port_busy (out_port_busy),
+    .wb_valid_q    (wb_valid_q),
+    .wb_bank_q     (wb_bank_q),
+    .wb_row_q      (wb_row_q),
+    .wb_index_q    (wb_index_q),
+    .retire        (retire),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready),
+    .out_msg       (out_msg),
+    .out_tag       (out_tag)
   );
 
 endmodule

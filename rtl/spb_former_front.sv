@@ -9,17 +9,17 @@ module spb_former_front
   import spb_pkg::*;
   import spb_former_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Frame start
-  input  logic                                frame_valid,
-  output logic                                frame_ready,
-  input  logic [FRAME_W-1:0]                  frame_id,
-  input  logic                                frame_gf256,
-  input  logic [NM_W-1:0]                     frame_nm,
-  input  logic [COST_W-1:0]                   frame_offset,
-  input  logic [COL_W-1:0]                    frame_n,
+  input  logic               frame_valid,
+  output logic               frame_ready,
+  input  logic [FRAME_W-1:0] frame_id,
+  input  logic               frame_gf256,
+  input  logic [   NM_W-1:0] frame_nm,
+  input  logic [ COST_W-1:0] frame_offset,
+  input  logic [  COL_W-1:0] frame_n,
 
   // LLR beats
   input  logic                                llr_valid,
@@ -29,21 +29,21 @@ module spb_former_front
   input  logic                                llr_abort,
 
   // Symbol records
-  output logic                                sym_valid,
-  input  logic                                sym_ready,
-  output spb_former_sym_t                     sym,
+  output logic            sym_valid,
+  input  logic            sym_ready,
+  output spb_former_sym_t sym,
 
   // Frame input state
-  output logic                                input_busy,
-  output logic                                input_abort
+  output logic input_busy,
+  output logic input_abort
 );
 
   localparam int SORT_DEPTH = 4;
 
-  typedef logic [HALF_BITS-1:0][LLR_W-1:0]      half_llr_t;
-  typedef logic [HALF_BITS-1:0][MAG_W-1:0]      half_mag_t;
-  typedef logic [1:0][MAG_W:0]                  half_pair_t;
-  typedef logic [HALF_BITS-1:0]                 half_hard_t;
+  typedef logic [HALF_BITS-1:0][LLR_W-1:0] half_llr_t;
+  typedef logic [HALF_BITS-1:0][MAG_W-1:0] half_mag_t;
+  typedef logic [1:0][MAG_W:0] half_pair_t;
+  typedef logic [HALF_BITS-1:0] half_hard_t;
   typedef logic [HALF_SIZE-1:0][HALF_KEY_W-1:0] half_keys_t;
 
   // One item per cycle goes down the pipeline, the low half of a symbol and
@@ -70,26 +70,26 @@ module spb_former_front
   assign gear_advance = advance && (!gear_valid_q0 || gear_high_q0);
 
   spb_former_gearbox u_gearbox (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .frame_valid  (frame_valid),
-    .frame_ready  (frame_ready),
-    .frame_id     (frame_id),
-    .frame_gf256  (frame_gf256),
-    .frame_nm     (frame_nm),
-    .frame_offset (frame_offset),
-    .frame_n      (frame_n),
-    .llr_valid    (llr_valid),
-    .llr_ready    (llr_ready),
-    .llr_data     (llr_data),
-    .llr_last     (llr_last),
-    .llr_abort    (llr_abort),
-    .advance      (gear_advance),
-    .sym_valid    (gear_valid_q0),
-    .sym_meta     (gear_meta_q0),
-    .sym_llr      (gear_llr_q0),
-    .input_busy   (input_busy),
-    .input_abort  (input_abort)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .frame_valid (frame_valid),
+    .frame_ready (frame_ready),
+    .frame_id    (frame_id),
+    .frame_gf256 (frame_gf256),
+    .frame_nm    (frame_nm),
+    .frame_offset(frame_offset),
+    .frame_n     (frame_n),
+    .llr_valid   (llr_valid),
+    .llr_ready   (llr_ready),
+    .llr_data    (llr_data),
+    .llr_last    (llr_last),
+    .llr_abort   (llr_abort),
+    .advance     (gear_advance),
+    .sym_valid   (gear_valid_q0),
+    .sym_meta    (gear_meta_q0),
+    .sym_llr     (gear_llr_q0),
+    .input_busy  (input_busy),
+    .input_abort (input_abort)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,7 +128,9 @@ module spb_former_front
 
   always_comb begin
     half_llr = '0;
-    case ({gear_meta_q0.gf256, gear_high_q0})
+    case ({
+      gear_meta_q0.gf256, gear_high_q0
+    })
       2'b11:   half_llr      = gear_llr_q0[7:4];
       2'b10:   half_llr      = gear_llr_q0[3:0];
       2'b01:   half_llr[2:0] = gear_llr_q0[5:3];
@@ -168,8 +170,8 @@ module spb_former_front
   // ---------------------------------------------------------------------------
   // Half-value costs
   // ---------------------------------------------------------------------------
-  function automatic logic [MAG_W:0] pair_cost(logic [1:0] flips, logic [MAG_W-1:0] first,
-                                               logic [MAG_W-1:0] second, logic [MAG_W:0] both);
+  function automatic logic [MAG_W:0] pair_cost(logic [1:0] flips, logic [MAG_W-1:0] first, logic [MAG_W-1:0] second,
+                                               logic [MAG_W:0] both);
     case (flips)
       2'b00:   return '0;
       2'b01:   return {1'b0, first};
@@ -203,11 +205,11 @@ module spb_former_front
   spb_half_t      [HALF_SIZE-1:0] sorted_value;
 
   spb_former_half_sort u_sort (
-    .clk          (clk),
-    .advance      (advance),
-    .key          (key_q3),
-    .sorted_cost  (sorted_cost),
-    .sorted_value (sorted_value)
+    .clk         (clk),
+    .advance     (advance),
+    .key         (key_q3),
+    .sorted_cost (sorted_cost),
+    .sorted_value(sorted_value)
   );
 
   logic  [SORT_DEPTH-1:0] valid_sort_q;
@@ -217,7 +219,7 @@ module spb_former_front
     if (advance) begin
       item_sort_q[0] <= item_q3;
       for (int d = 1; d < SORT_DEPTH; d++) begin
-        item_sort_q[d] <= item_sort_q[d - 1];
+        item_sort_q[d] <= item_sort_q[d-1];
       end
     end
   end

@@ -9,17 +9,17 @@ module spb_former_gearbox
   import spb_pkg::*;
   import spb_former_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Frame start
-  input  logic                                frame_valid,
-  output logic                                frame_ready,
-  input  logic [FRAME_W-1:0]                  frame_id,
-  input  logic                                frame_gf256,
-  input  logic [NM_W-1:0]                     frame_nm,
-  input  logic [COST_W-1:0]                   frame_offset,
-  input  logic [COL_W-1:0]                    frame_n,
+  input  logic               frame_valid,
+  output logic               frame_ready,
+  input  logic [FRAME_W-1:0] frame_id,
+  input  logic               frame_gf256,
+  input  logic [   NM_W-1:0] frame_nm,
+  input  logic [ COST_W-1:0] frame_offset,
+  input  logic [  COL_W-1:0] frame_n,
 
   // LLR beats
   input  logic                                llr_valid,
@@ -29,20 +29,20 @@ module spb_former_gearbox
   input  logic                                llr_abort,
 
   // Symbols, one per advance
-  input  logic                                advance,
-  output logic                                sym_valid,
-  output spb_former_meta_t                    sym_meta,
-  output logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] sym_llr,
+  input  logic                                            advance,
+  output logic                                            sym_valid,
+  output spb_former_meta_t                                sym_meta,
+  output logic             [LLRS_PER_BEAT-1:0][LLR_W-1:0] sym_llr,
 
   // Frame input state
-  output logic                                input_busy,
-  output logic                                input_abort
+  output logic input_busy,
+  output logic input_abort
 );
 
   localparam int REM_MAX = 6;
 
   typedef logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] beat_t;
-  typedef logic [REM_MAX-1:0][LLR_W-1:0]       rem_t;
+  typedef logic [REM_MAX-1:0][LLR_W-1:0] rem_t;
 
   logic                          draining_q;
   logic                          ended_q;

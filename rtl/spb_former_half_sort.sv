@@ -8,16 +8,16 @@
 module spb_former_half_sort
   import spb_former_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 advance,
-  input  logic [HALF_SIZE-1:0][HALF_KEY_W-1:0] key,
-  output spb_half_cost_t [HALF_SIZE-1:0]       sorted_cost,
-  output spb_half_t      [HALF_SIZE-1:0]       sorted_value
+  input  logic                                           clk,
+  input  logic                                           advance,
+  input  logic           [HALF_SIZE-1:0][HALF_KEY_W-1:0] key,
+  output spb_half_cost_t [HALF_SIZE-1:0]                 sorted_cost,
+  output spb_half_t      [HALF_SIZE-1:0]                 sorted_value
 );
 
   localparam int COUNT_W = 3;
-  localparam int GROUP_A = 5;                  // bits 4:0
-  localparam int GROUP_B = 10;                 // bits 9:5, then 15:10
+  localparam int GROUP_A = 5;  // bits 4:0
+  localparam int GROUP_B = 10;  // bits 9:5, then 15:10
 
   typedef logic [HALF_SIZE-1:0] flags_t;
 

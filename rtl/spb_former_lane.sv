@@ -10,8 +10,8 @@ module spb_former_lane
   import spb_pkg::*;
   import spb_former_pkg::*;
 (
-  input  logic            clk,
-  input  logic            rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Symbol record
   input  logic            load_valid,
@@ -85,7 +85,7 @@ module spb_former_lane
     skip_next = '0;
     for (int c = 0; c + 3 < HALF_SIZE; c++) begin
       if (head.column == HALF_BITS'(unsigned'(c))) begin
-        skip_next = high_cost_q[c + 3];
+        skip_next = high_cost_q[c+3];
       end
     end
   end
@@ -112,10 +112,10 @@ module spb_former_lane
         inserted[k] = rest[k];
       end else if (k == 0) begin
         inserted[k] = pushed;
-      end else if (behind[k - 1]) begin
+      end else if (behind[k-1]) begin
         inserted[k] = pushed;
       end else begin
-        inserted[k] = rest[k - 1];
+        inserted[k] = rest[k-1];
       end
     end
   end

@@ -9,16 +9,16 @@ package spb_former_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int HALF_BITS   = SYM_W / 2;          // bits of a half symbol, GF(256)
-  localparam int HALF_SIZE   = 1 << HALF_BITS;     // half list entries, GF(256)
-  localparam int MAG_W       = LLR_W - 1;          // LLR magnitude
-  localparam int HALF_COST_W = MAG_W + 2;          // four magnitudes, up to 508
-  localparam int HALF_KEY_W  = HALF_COST_W + 1;    // {unused value, cost}
-  localparam int PAIR_COST_W = HALF_COST_W + 1;    // low plus high, up to 1,016
-  localparam int POP_W       = NM_W;               // pop index 0 to n_m
+  localparam int HALF_BITS = SYM_W / 2;  // bits of a half symbol, GF(256)
+  localparam int HALF_SIZE = 1 << HALF_BITS;  // half list entries, GF(256)
+  localparam int MAG_W = LLR_W - 1;  // LLR magnitude
+  localparam int HALF_COST_W = MAG_W + 2;  // four magnitudes, up to 508
+  localparam int HALF_KEY_W = HALF_COST_W + 1;  // {unused value, cost}
+  localparam int PAIR_COST_W = HALF_COST_W + 1;  // low plus high, up to 1,016
+  localparam int POP_W = NM_W;  // pop index 0 to n_m
   localparam int ENTRY_IDX_W = $clog2(NM_MAX);
 
-  typedef logic [HALF_BITS-1:0]   spb_half_t;
+  typedef logic [HALF_BITS-1:0] spb_half_t;
   typedef logic [HALF_COST_W-1:0] spb_half_cost_t;
   typedef logic [PAIR_COST_W-1:0] spb_pair_cost_t;
 

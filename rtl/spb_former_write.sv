@@ -6,40 +6,40 @@ module spb_former_write
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  spb_frame_info_t [NUM_FRAMES-1:0]     frame_info,
+  input spb_frame_info_t [NUM_FRAMES-1:0] frame_info,
 
   // Former channel messages
-  input  logic                                 chan_valid,
-  output logic                                 chan_ready,
-  input  logic [FRAME_W-1:0]                   chan_frame,
-  input  logic [COL_W-1:0]                     chan_col,
-  input  spb_msg_t                             chan_msg,
+  input  logic                   chan_valid,
+  output logic                   chan_ready,
+  input  logic     [FRAME_W-1:0] chan_frame,
+  input  logic     [  COL_W-1:0] chan_col,
+  input  spb_msg_t               chan_msg,
 
   // Former write port of the message memory
-  output logic                                 mem_wr_valid,
-  input  logic                                 mem_wr_ready,
-  output logic [MSG_AW-1:0]                    mem_wr_addr,
-  output spb_msg_word_t                        mem_wr_data,
-  output logic [WR_USER_W-1:0]                 mem_wr_user,
-  input  logic                                 mem_wr_done,
-  input  logic [WR_USER_W-1:0]                 mem_wr_done_user,
-  output logic [NUM_FRAMES-1:0]                former_idle,
+  output logic                           mem_wr_valid,
+  input  logic                           mem_wr_ready,
+  output logic          [    MSG_AW-1:0] mem_wr_addr,
+  output spb_msg_word_t                  mem_wr_data,
+  output logic          [ WR_USER_W-1:0] mem_wr_user,
+  input  logic                           mem_wr_done,
+  input  logic          [ WR_USER_W-1:0] mem_wr_done_user,
+  output logic          [NUM_FRAMES-1:0] former_idle,
 
   // Former inverse table
-  input  logic                                 inv_valid,
-  output logic                                 inv_ready,
-  input  logic [FRAME_W-1:0]                   inv_frame,
-  input  logic [SYM_W-1:0]                     inv_sym,
-  input  logic [SYM_W-1:0]                     inv_value,
+  input  logic               inv_valid,
+  output logic               inv_ready,
+  input  logic [FRAME_W-1:0] inv_frame,
+  input  logic [  SYM_W-1:0] inv_sym,
+  input  logic [  SYM_W-1:0] inv_value,
 
   // Inverse look-up of the issue stages
   input  logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
-  input  logic [NUM_DEC_SLOTS-1:0]             inv_rd_req,
-  input  logic [NUM_DEC_SLOTS-1:0][SYM_W-1:0]  inv_rd_addr,
-  output logic [NUM_DEC_SLOTS-1:0][SYM_W-1:0]  inv_rd_data
+  input  logic [NUM_DEC_SLOTS-1:0]              inv_rd_req,
+  input  logic [NUM_DEC_SLOTS-1:0][  SYM_W-1:0] inv_rd_addr,
+  output logic [NUM_DEC_SLOTS-1:0][  SYM_W-1:0] inv_rd_data
 );
 
   localparam int OUT_W = 3;
@@ -115,15 +115,15 @@ module spb_former_write
     end
 
     spb_ram #(
-      .DEPTH (1 << SYM_W),
-      .WIDTH (SYM_W)
+      .DEPTH(1 << SYM_W),
+      .WIDTH(SYM_W)
     ) u_inv (
-      .clk   (clk),
-      .req   (req),
-      .we    (we),
-      .addr  (addr),
-      .wdata (inv_value),
-      .rdata (inv_rdata[f])
+      .clk  (clk),
+      .req  (req),
+      .we   (we),
+      .addr (addr),
+      .wdata(inv_value),
+      .rdata(inv_rdata[f])
     );
   end
 

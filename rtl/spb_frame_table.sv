@@ -8,81 +8,81 @@ module spb_frame_table
 #(
   parameter int ORDER_DEPTH = 8
 ) (
-  input  logic                                    clk,
-  input  logic                                    rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Jobs in acceptance order
-  input  logic                                    job_valid,
-  output logic                                    job_ready,
-  input  spb_job_t                                job,
-  input  spb_prof_hdr_t                           job_hdr,
-  input  spb_prof_derived_t                       job_der,
+  input  logic              job_valid,
+  output logic              job_ready,
+  input  spb_job_t          job,
+  input  spb_prof_hdr_t     job_hdr,
+  input  spb_prof_derived_t job_der,
 
   // Software abort
-  input  logic                                    abort_valid,
-  input  logic [SEQ_W-1:0]                        abort_seq,
+  input logic             abort_valid,
+  input logic [SEQ_W-1:0] abort_seq,
 
   // Former start
-  output logic                                    stage_valid,
-  input  logic                                    stage_ready,
-  output logic [FRAME_W-1:0]                      stage_frame,
-  output spb_frame_info_t                         stage_info,
+  output logic                          stage_valid,
+  input  logic                          stage_ready,
+  output logic            [FRAME_W-1:0] stage_frame,
+  output spb_frame_info_t               stage_info,
 
   // LLR stream of the frame in staging
-  input  logic                                    llr_fire,
-  input  logic                                    llr_end,
-  input  logic                                    llr_abort,
-  input  spb_cause_e                              llr_cause,
+  input logic       llr_fire,
+  input logic       llr_end,
+  input logic       llr_abort,
+  input spb_cause_e llr_cause,
 
   // Former done
-  input  logic                                    done_valid,
-  output logic                                    done_ready,
-  input  logic [FRAME_W-1:0]                      done_frame,
-  input  logic                                    done_abort,
-  input  logic                                    done_bad_poly,
-  input  logic                                    stage_writes_idle,
+  input  logic               done_valid,
+  output logic               done_ready,
+  input  logic [FRAME_W-1:0] done_frame,
+  input  logic               done_abort,
+  input  logic               done_bad_poly,
+  input  logic               stage_writes_idle,
 
   // Decoding slots
-  output logic            [NUM_DEC_SLOTS-1:0]     slot_start,
-  output logic            [NUM_DEC_SLOTS-1:0]     slot_busy,
-  output logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
-  output logic            [NUM_DEC_SLOTS-1:0]     slot_abort,
-  input  logic            [NUM_DEC_SLOTS-1:0]     slot_open,
-  output logic            [NUM_DEC_SLOTS-1:0]     slot_old_busy,
-  output logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame,
-  input  logic            [NUM_DEC_SLOTS-1:0]     slot_done,
-  input  logic            [NUM_DEC_SLOTS-1:0]     slot_done_old,
-  input  spb_status_e     [NUM_DEC_SLOTS-1:0]     slot_status,
-  input  logic            [NUM_DEC_SLOTS-1:0][ITER_W-1:0] slot_iters,
+  output logic        [NUM_DEC_SLOTS-1:0]              slot_start,
+  output logic        [NUM_DEC_SLOTS-1:0]              slot_busy,
+  output logic        [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
+  output logic        [NUM_DEC_SLOTS-1:0]              slot_abort,
+  input  logic        [NUM_DEC_SLOTS-1:0]              slot_open,
+  output logic        [NUM_DEC_SLOTS-1:0]              slot_old_busy,
+  output logic        [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame,
+  input  logic        [NUM_DEC_SLOTS-1:0]              slot_done,
+  input  logic        [NUM_DEC_SLOTS-1:0]              slot_done_old,
+  input  spb_status_e [NUM_DEC_SLOTS-1:0]              slot_status,
+  input  logic        [NUM_DEC_SLOTS-1:0][ ITER_W-1:0] slot_iters,
 
   // Frame records
-  output spb_frame_info_t [NUM_FRAMES-1:0]        frame_info,
+  output spb_frame_info_t [NUM_FRAMES-1:0] frame_info,
 
   // Copy release
-  output logic                                    rel_valid,
-  output logic [COPY_W-1:0]                       rel_copy,
+  output logic              rel_valid,
+  output logic [COPY_W-1:0] rel_copy,
 
   // Output stage, head of the job order
-  output logic                                    out_valid,
-  input  logic                                    out_ready,
-  output spb_job_t                                out_job,
-  output logic                                    out_has_frame,
-  output logic [FRAME_W-1:0]                      out_frame,
-  output spb_status_e                             out_status,
-  output logic [ITER_W-1:0]                       out_iters,
-  output spb_cause_e                              out_cause,
-  input  logic                                    out_free
+  output logic                      out_valid,
+  input  logic                      out_ready,
+  output spb_job_t                  out_job,
+  output logic                      out_has_frame,
+  output logic        [FRAME_W-1:0] out_frame,
+  output spb_status_e               out_status,
+  output logic        [ ITER_W-1:0] out_iters,
+  output spb_cause_e                out_cause,
+  input  logic                      out_free
 );
 
-  localparam int ORD_W  = $clog2(ORDER_DEPTH);
+  localparam int ORD_W = $clog2(ORDER_DEPTH);
   localparam int ORD_CW = $clog2(ORDER_DEPTH + 1);
 
-  localparam logic [ORD_CW-1:0]     ORD_FULL  = ORD_CW'(ORDER_DEPTH);
-  localparam logic [ORD_W-1:0]      ORD_LAST  = ORD_W'(ORDER_DEPTH - 1);
-  localparam logic [NM_W-1:0]       NM_NARROW = NM_W'(ENTRIES_PER_WORD);
-  localparam logic [FIELD_M_W-1:0]  M_GF256   = FIELD_M_W'(8);
-  localparam logic [MSG_AW:0]       PAGE_ROUND = (MSG_AW + 1)'(MSG_PAGE_WORDS - 1);
-  localparam int                    PAGE_SHIFT = $clog2(MSG_PAGE_WORDS);
+  localparam logic [ORD_CW-1:0] ORD_FULL = ORD_CW'(ORDER_DEPTH);
+  localparam logic [ORD_W-1:0] ORD_LAST = ORD_W'(ORDER_DEPTH - 1);
+  localparam logic [NM_W-1:0] NM_NARROW = NM_W'(ENTRIES_PER_WORD);
+  localparam logic [FIELD_M_W-1:0] M_GF256 = FIELD_M_W'(8);
+  localparam logic [MSG_AW:0] PAGE_ROUND = (MSG_AW + 1)'(MSG_PAGE_WORDS - 1);
+  localparam int PAGE_SHIFT = $clog2(MSG_PAGE_WORDS);
 
   typedef enum logic [2:0] {
     FR_FREE   = 3'd0,
@@ -224,29 +224,29 @@ module spb_frame_table
   // ---------------------------------------------------------------------------
 
   spb_core_fifo #(
-    .T     (logic [FRAME_W-1:0]),
-    .DEPTH (NUM_FRAMES)
+    .T    (logic [FRAME_W-1:0]),
+    .DEPTH(NUM_FRAMES)
   ) u_stage_queue (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (1'b0),
-    .push_valid (job_fire && job_frame),
-    .push_ready (stage_queue_ready),
-    .push_data  (free_frame),
-    .pop_valid  (stage_head_valid),
-    .pop_ready  (stage_fire),
-    .pop_data   (stage_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (1'b0),
+    .push_valid(job_fire && job_frame),
+    .push_ready(stage_queue_ready),
+    .push_data (free_frame),
+    .pop_valid (stage_head_valid),
+    .pop_ready (stage_fire),
+    .pop_data  (stage_head)
   );
 
   spb_page_alloc u_pages (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .alloc_valid (stage_fire),
-    .alloc_ready (alloc_ready),
-    .alloc_pages (pages_q[stage_head]),
-    .alloc_base  (alloc_base),
-    .free_valid  (page_free_valid),
-    .free_pages  (page_free_count)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alloc_valid(stage_fire),
+    .alloc_ready(alloc_ready),
+    .alloc_pages(pages_q[stage_head]),
+    .alloc_base (alloc_base),
+    .free_valid (page_free_valid),
+    .free_pages (page_free_count)
   );
 
   assign stage_valid = stage_head_valid && alloc_ready && input_queue_ready;
@@ -256,18 +256,18 @@ module spb_frame_table
 
   // Frames whose LLR stream is still to come, so that an abort beat finds its frame
   spb_core_fifo #(
-    .T     (logic [FRAME_W-1:0]),
-    .DEPTH (NUM_FRAMES)
+    .T    (logic [FRAME_W-1:0]),
+    .DEPTH(NUM_FRAMES)
   ) u_input_queue (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (1'b0),
-    .push_valid (stage_fire),
-    .push_ready (input_queue_ready),
-    .push_data  (stage_head),
-    .pop_valid  (input_valid),
-    .pop_ready  (llr_fire && llr_end),
-    .pop_data   (input_frame)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (1'b0),
+    .push_valid(stage_fire),
+    .push_ready(input_queue_ready),
+    .push_data (stage_head),
+    .pop_valid (input_valid),
+    .pop_ready (llr_fire && llr_end),
+    .pop_data  (input_frame)
   );
 
   // ---------------------------------------------------------------------------
@@ -284,18 +284,18 @@ module spb_frame_table
   assign done_fire  = done_valid && done_ready;
 
   spb_core_fifo #(
-    .T     (logic [FRAME_W-1:0]),
-    .DEPTH (NUM_FRAMES)
+    .T    (logic [FRAME_W-1:0]),
+    .DEPTH(NUM_FRAMES)
   ) u_ready_queue (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (1'b0),
-    .push_valid (done_fire && !done_abort && !done_bad_poly),
-    .push_ready (ready_queue_ready),
-    .push_data  (done_frame),
-    .pop_valid  (ready_valid),
-    .pop_ready  (assign_fire),
-    .pop_data   (ready_frame)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (1'b0),
+    .push_valid(done_fire && !done_abort && !done_bad_poly),
+    .push_ready(ready_queue_ready),
+    .push_data (done_frame),
+    .pop_valid (ready_valid),
+    .pop_ready (assign_fire),
+    .pop_data  (ready_frame)
   );
 
   logic [NUM_DEC_SLOTS-1:0]              slot_busy_q;

@@ -7,14 +7,14 @@ module spb_gf_mul
 (
   input  logic              gf256,
   input  logic [POLY_W-1:0] poly,
-  input  logic [SYM_W-1:0]  a,
-  input  logic [SYM_W-1:0]  b,
-  output logic [SYM_W-1:0]  product
+  input  logic [ SYM_W-1:0] a,
+  input  logic [ SYM_W-1:0] b,
+  output logic [ SYM_W-1:0] product
 );
 
   localparam int M_SMALL = 6;
   localparam int M_LARGE = 8;
-  localparam int POWERS  = 2 * SYM_W - 1;
+  localparam int POWERS = 2 * SYM_W - 1;
 
   // ---------------------------------------------------------------------------
   // Powers of x modulo the polynomial
@@ -43,8 +43,7 @@ module spb_gf_mul
     end
     power_large[M_LARGE] = poly[M_LARGE-1:0];
     for (int k = M_LARGE + 1; k < POWERS; k++) begin
-      power_large[k] = {power_large[k-1][M_LARGE-2:0], 1'b0}
-                     ^ (power_large[k-1][M_LARGE-1] ? poly[M_LARGE-1:0] : '0);
+      power_large[k] = {power_large[k-1][M_LARGE-2:0], 1'b0} ^ (power_large[k-1][M_LARGE-1] ? poly[M_LARGE-1:0] : '0);
     end
 
     for (int k = 0; k < POWERS; k++) begin

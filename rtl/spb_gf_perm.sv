@@ -7,21 +7,21 @@ module spb_gf_perm
 #(
   parameter int TAG_BITS = EDGE_TAG_W
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                in_valid,
-  output logic                in_ready,
-  input  spb_msg_t            in_msg,
-  input  logic [SYM_W-1:0]    in_coef,
-  input  logic                in_gf256,
-  input  logic [POLY_W-1:0]   in_poly,
-  input  logic [TAG_BITS-1:0] in_tag,
+  input  logic                    in_valid,
+  output logic                    in_ready,
+  input  spb_msg_t                in_msg,
+  input  logic     [   SYM_W-1:0] in_coef,
+  input  logic                    in_gf256,
+  input  logic     [  POLY_W-1:0] in_poly,
+  input  logic     [TAG_BITS-1:0] in_tag,
 
-  output logic                out_valid,
-  input  logic                out_ready,
-  output spb_msg_t            out_msg,
-  output logic [TAG_BITS-1:0] out_tag
+  output logic                    out_valid,
+  input  logic                    out_ready,
+  output spb_msg_t                out_msg,
+  output logic     [TAG_BITS-1:0] out_tag
 );
 
   localparam int M_SMALL = 6;
@@ -64,7 +64,7 @@ module spb_gf_perm
   // ---------------------------------------------------------------------------
   // Computed once per message, so that every entry product below is a plain
   // AND-XOR of these eight symbols.
-  logic [SYM_W-1:0] coef_power [SYM_W];
+  logic [SYM_W-1:0] coef_power[SYM_W];
 
   always_comb begin
     coef_power[0] = req_gf256_q1 ? req_coef_q1 : {2'b00, req_coef_q1[M_SMALL-1:0]};

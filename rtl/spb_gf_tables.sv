@@ -5,8 +5,8 @@
 module spb_gf_tables
   import spb_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Build request
   input  logic              build_valid,
@@ -15,26 +15,26 @@ module spb_gf_tables
   input  logic [POLY_W-1:0] build_poly,
 
   // Inverse lookup
-  input  logic              lookup_valid,
-  output logic              lookup_ready,
-  input  logic [SYM_W-1:0]  lookup_sym,
-  output logic              lookup_rsp_valid,
-  input  logic              lookup_rsp_ready,
-  output logic [SYM_W-1:0]  lookup_rsp_sym,
-  output logic [SYM_W-1:0]  lookup_rsp_inv,
+  input  logic             lookup_valid,
+  output logic             lookup_ready,
+  input  logic [SYM_W-1:0] lookup_sym,
+  output logic             lookup_rsp_valid,
+  input  logic             lookup_rsp_ready,
+  output logic [SYM_W-1:0] lookup_rsp_sym,
+  output logic [SYM_W-1:0] lookup_rsp_inv,
 
   // Table state
-  output logic              tables_valid,
-  output logic              tables_gf256,
-  output logic              tables_primitive
+  output logic tables_valid,
+  output logic tables_gf256,
+  output logic tables_primitive
 );
 
   localparam int TABLE_DEPTH = 1 << SYM_W;
-  localparam int GF64_M      = 6;
+  localparam int GF64_M = 6;
 
-  localparam logic [SYM_W-1:0] ONE         = SYM_W'(1'b1);
+  localparam logic [SYM_W-1:0] ONE = SYM_W'(1'b1);
   localparam logic [SYM_W-1:0] ORDER_GF256 = SYM_W'(TABLE_DEPTH - 1);
-  localparam logic [SYM_W-1:0] ORDER_GF64  = SYM_W'((1 << GF64_M) - 1);
+  localparam logic [SYM_W-1:0] ORDER_GF64 = SYM_W'((1 << GF64_M) - 1);
 
   // ---------------------------------------------------------------------------
   // Multiply-by-x walk
@@ -155,27 +155,27 @@ module spb_gf_tables
   // Tables
   // ---------------------------------------------------------------------------
   spb_ram #(
-    .DEPTH (TABLE_DEPTH),
-    .WIDTH (SYM_W)
+    .DEPTH(TABLE_DEPTH),
+    .WIDTH(SYM_W)
   ) u_log_ram (
-    .clk   (clk),
-    .req   (building_q || lookup_fire),
-    .we    (building_q),
-    .addr  (building_q ? power_q : lookup_sym),
-    .wdata (step_q),
-    .rdata (log_rdata)
+    .clk  (clk),
+    .req  (building_q || lookup_fire),
+    .we   (building_q),
+    .addr (building_q ? power_q : lookup_sym),
+    .wdata(step_q),
+    .rdata(log_rdata)
   );
 
   spb_ram #(
-    .DEPTH (TABLE_DEPTH),
-    .WIDTH (SYM_W)
+    .DEPTH(TABLE_DEPTH),
+    .WIDTH(SYM_W)
   ) u_antilog_ram (
-    .clk   (clk),
-    .req   (building_q || (lookup_advance && read_valid_q1)),
-    .we    (building_q),
-    .addr  (building_q ? step_q : antilog_index),
-    .wdata (power_q),
-    .rdata (antilog_rdata)
+    .clk  (clk),
+    .req  (building_q || (lookup_advance && read_valid_q1)),
+    .we   (building_q),
+    .addr (building_q ? step_q : antilog_index),
+    .wdata(power_q),
+    .rdata(antilog_rdata)
   );
 
 endmodule

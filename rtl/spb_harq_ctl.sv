@@ -11,31 +11,31 @@
 module spb_harq_ctl
   import spb_pkg::*;
 (
-  input  logic                clk,
-  input  logic                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Lock request
-  input  logic                lock_req,
-  input  logic [HARQ_W-1:0]   lock_proc,
-  input  logic [SLOT_W-1:0]   lock_slot,
-  input  logic [GEN_W-1:0]    lock_gen,
-  input  logic                lock_new_data,
-  output logic                lock_grant,
-  output logic                lock_erase,
+  input  logic              lock_req,
+  input  logic [HARQ_W-1:0] lock_proc,
+  input  logic [SLOT_W-1:0] lock_slot,
+  input  logic [ GEN_W-1:0] lock_gen,
+  input  logic              lock_new_data,
+  output logic              lock_grant,
+  output logic              lock_erase,
 
   // Write-back of the holder has begun
-  input  logic                wb_begin,
-  input  logic [HARQ_W-1:0]   wb_proc,
+  input logic              wb_begin,
+  input logic [HARQ_W-1:0] wb_proc,
 
   // Release by the holder
-  input  logic                rel_valid,
-  input  logic [HARQ_W-1:0]   rel_proc,
-  input  logic                rel_ok,
+  input logic              rel_valid,
+  input logic [HARQ_W-1:0] rel_proc,
+  input logic              rel_ok,
 
   // New generation of a committed slot
-  input  logic                commit_valid,
-  input  logic [SLOT_W-1:0]   commit_slot,
-  input  logic [GEN_W-1:0]    commit_gen
+  input logic              commit_valid,
+  input logic [SLOT_W-1:0] commit_slot,
+  input logic [ GEN_W-1:0] commit_gen
 );
 
   logic [NUM_HARQ-1:0]              begun_q;

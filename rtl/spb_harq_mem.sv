@@ -10,21 +10,21 @@
 module spb_harq_mem
   import spb_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Stream job
-  input  logic                                sj_valid,
-  output logic                                sj_ready,
-  input  logic [HARQ_W-1:0]                   sj_proc,
-  input  logic [SLOT_W-1:0]                   sj_slot,
-  input  logic [GEN_W-1:0]                    sj_gen,
-  input  logic                                sj_new_data,
-  input  logic [LLR_CNT_W-1:0]                sj_llrs,        // N.m
-  output logic                                sj_erase,
-  input  logic                                sj_abort,
-  input  logic                                sj_end,
-  output logic                                sj_busy,
+  input  logic                 sj_valid,
+  output logic                 sj_ready,
+  input  logic [   HARQ_W-1:0] sj_proc,
+  input  logic [   SLOT_W-1:0] sj_slot,
+  input  logic [    GEN_W-1:0] sj_gen,
+  input  logic                 sj_new_data,
+  input  logic [LLR_CNT_W-1:0] sj_llrs,      // N.m
+  output logic                 sj_erase,
+  input  logic                 sj_abort,
+  input  logic                 sj_end,
+  output logic                 sj_busy,
 
   // Old buffer
   output logic                                old_valid,
@@ -38,29 +38,29 @@ module spb_harq_mem
   input  logic                                wb_last,
 
   // Slot commits
-  input  logic                                commit_valid,
-  input  logic [SLOT_W-1:0]                   commit_slot,
-  input  logic [GEN_W-1:0]                    commit_gen
+  input logic              commit_valid,
+  input logic [SLOT_W-1:0] commit_slot,
+  input logic [ GEN_W-1:0] commit_gen
 );
 
-  localparam int WORD_W      = 256;
-  localparam int BEATS       = WORD_W / AXIS_DW;
-  localparam int SUB_W       = $clog2(BEATS);
-  localparam int RAMS        = NUM_HARQ / 2;
-  localparam int RAM_DEPTH   = 256;
-  localparam int RAM_AW      = $clog2(RAM_DEPTH);
-  localparam int PROC_WORDS  = RAM_DEPTH / 2;
-  localparam int WORD_IDX_W  = $clog2(PROC_WORDS) + 1;
-  localparam int RAM_SEL_W   = $clog2(RAMS);
-  localparam int BYTE_W      = $clog2(LLRS_PER_BEAT);
-  localparam int BEAT_CNT_W  = LLR_CNT_W - BYTE_W;
+  localparam int WORD_W = 256;
+  localparam int BEATS = WORD_W / AXIS_DW;
+  localparam int SUB_W = $clog2(BEATS);
+  localparam int RAMS = NUM_HARQ / 2;
+  localparam int RAM_DEPTH = 256;
+  localparam int RAM_AW = $clog2(RAM_DEPTH);
+  localparam int PROC_WORDS = RAM_DEPTH / 2;
+  localparam int WORD_IDX_W = $clog2(PROC_WORDS) + 1;
+  localparam int RAM_SEL_W = $clog2(RAMS);
+  localparam int BYTE_W = $clog2(LLRS_PER_BEAT);
+  localparam int BEAT_CNT_W = LLR_CNT_W - BYTE_W;
 
   typedef logic [BEATS-1:0][LLRS_PER_BEAT-1:0][LLR_W-1:0] word_t;
-  typedef logic [WORD_W-1:0]             flat_t;
-  typedef logic [SUB_W-1:0]              sub_t;
-  typedef logic [WORD_IDX_W-1:0]         word_idx_t;
-  typedef logic [BEAT_CNT_W-1:0]         beat_cnt_t;
-  typedef logic [LLR_CNT_W-1:0]          llr_cnt_t;
+  typedef logic [WORD_W-1:0] flat_t;
+  typedef logic [SUB_W-1:0] sub_t;
+  typedef logic [WORD_IDX_W-1:0] word_idx_t;
+  typedef logic [BEAT_CNT_W-1:0] beat_cnt_t;
+  typedef logic [LLR_CNT_W-1:0] llr_cnt_t;
 
   localparam sub_t SUB_LAST = sub_t'(BEATS - 1);
 
@@ -76,23 +76,23 @@ module spb_harq_mem
   logic [HARQ_W-1:0]   proc_q;
 
   spb_harq_ctl u_ctl (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .lock_req      (sj_valid && !busy_q),
-    .lock_proc     (sj_proc),
-    .lock_slot     (sj_slot),
-    .lock_gen      (sj_gen),
-    .lock_new_data (sj_new_data),
-    .lock_grant    (sj_fire),
-    .lock_erase    (sj_erase),
-    .wb_begin      (wb_begin),
-    .wb_proc       (proc_q),
-    .rel_valid     (rel_valid),
-    .rel_proc      (proc_q),
-    .rel_ok        (!abort_now),
-    .commit_valid  (commit_valid),
-    .commit_slot   (commit_slot),
-    .commit_gen    (commit_gen)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lock_req     (sj_valid && !busy_q),
+    .lock_proc    (sj_proc),
+    .lock_slot    (sj_slot),
+    .lock_gen     (sj_gen),
+    .lock_new_data(sj_new_data),
+    .lock_grant   (sj_fire),
+    .lock_erase   (sj_erase),
+    .wb_begin     (wb_begin),
+    .wb_proc      (proc_q),
+    .rel_valid    (rel_valid),
+    .rel_proc     (proc_q),
+    .rel_ok       (!abort_now),
+    .commit_valid (commit_valid),
+    .commit_slot  (commit_slot),
+    .commit_gen   (commit_gen)
   );
 
   assign sj_ready = !busy_q;
@@ -227,15 +227,15 @@ module spb_harq_mem
 
   for (genvar r = 0; r < RAMS; r++) begin : g_ram
     spb_ram #(
-      .DEPTH (RAM_DEPTH),
-      .WIDTH (WORD_W)
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(WORD_W)
     ) u_ram (
-      .clk   (clk),
-      .req   (ram_req && ram_sel == RAM_SEL_W'(unsigned'(r))),
-      .we    (wr_now),
-      .addr  (ram_addr),
-      .wdata (flat_t'(pend_data_q)),
-      .rdata (ram_rdata[r])
+      .clk  (clk),
+      .req  (ram_req && ram_sel == RAM_SEL_W'(unsigned'(r))),
+      .we   (wr_now),
+      .addr (ram_addr),
+      .wdata(flat_t'(pend_data_q)),
+      .rdata(ram_rdata[r])
     );
   end
 
@@ -284,7 +284,7 @@ module spb_harq_mem
 
   always_ff @(posedge clk) begin
     if (rd_inflight_q) begin
-      obuf_q[obuf_head_q ^ obuf_count_q[0]] <= word_t'(ram_rdata[ram_sel]);
+      obuf_q[obuf_head_q^obuf_count_q[0]] <= word_t'(ram_rdata[ram_sel]);
     end
   end
 

@@ -13,50 +13,50 @@ module spb_inline_seq
   parameter int JOB_DEPTH = 2,
   parameter int ERASED_W  = 6
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Jobs from the burst front end
-  input  logic                                fe_job_valid,
-  output logic                                fe_job_ready,
-  input  spb_job_t                            fe_job,
-  input  spb_prof_hdr_t                       fe_job_hdr,
-  input  spb_prof_derived_t                   fe_job_derived,
-  input  logic [LLR_CNT_W-1:0]                fe_job_llrs,
-  input  logic                                fe_job_fail,
-  input  spb_cause_e                          fe_job_cause,
-  input  logic                                fe_job_has_data,
-  input  logic                                fe_busy,
-  input  logic [SEQ_W-1:0]                    fe_next_seq,
-  output logic                                fe_abort,
+  input  logic                              fe_job_valid,
+  output logic                              fe_job_ready,
+  input  spb_job_t                          fe_job,
+  input  spb_prof_hdr_t                     fe_job_hdr,
+  input  spb_prof_derived_t                 fe_job_derived,
+  input  logic              [LLR_CNT_W-1:0] fe_job_llrs,
+  input  logic                              fe_job_fail,
+  input  spb_cause_e                        fe_job_cause,
+  input  logic                              fe_job_has_data,
+  input  logic                              fe_busy,
+  input  logic              [    SEQ_W-1:0] fe_next_seq,
+  output logic                              fe_abort,
 
   // Burst data
-  input  logic                                buf_valid,
-  output logic                                buf_ready,
-  input  logic [AXIS_DW-1:0]                  buf_data,
-  output logic                                buf_last,
+  input  logic               buf_valid,
+  output logic               buf_ready,
+  input  logic [AXIS_DW-1:0] buf_data,
+  output logic               buf_last,
 
   // HARQ stream job
-  output logic                                sj_valid,
-  input  logic                                sj_ready,
-  output logic [HARQ_W-1:0]                   sj_proc,
-  output logic [SLOT_W-1:0]                   sj_slot,
-  output logic [GEN_W-1:0]                    sj_gen,
-  output logic                                sj_new_data,
-  output logic [LLR_CNT_W-1:0]                sj_llrs,
-  input  logic                                sj_erase,
-  output logic                                sj_abort,
-  output logic                                sj_end,
-  input  logic                                sj_busy,
+  output logic                 sj_valid,
+  input  logic                 sj_ready,
+  output logic [   HARQ_W-1:0] sj_proc,
+  output logic [   SLOT_W-1:0] sj_slot,
+  output logic [    GEN_W-1:0] sj_gen,
+  output logic                 sj_new_data,
+  output logic [LLR_CNT_W-1:0] sj_llrs,
+  input  logic                 sj_erase,
+  output logic                 sj_abort,
+  output logic                 sj_end,
+  input  logic                 sj_busy,
 
   // Rate recovery
   output logic                                rr_job_valid,
   input  logic                                rr_job_ready,
-  output logic [COL_W-1:0]                    rr_job_n,
-  output logic [FIELD_M_W-1:0]                rr_job_m,
-  output logic [COL_W-1:0]                    rr_job_k,
-  output logic [COL_W-1:0]                    rr_job_punct,
-  output logic [LLR_CNT_W-1:0]                rr_job_llrs,
+  output logic [        COL_W-1:0]            rr_job_n,
+  output logic [    FIELD_M_W-1:0]            rr_job_m,
+  output logic [        COL_W-1:0]            rr_job_k,
+  output logic [        COL_W-1:0]            rr_job_punct,
+  output logic [    LLR_CNT_W-1:0]            rr_job_llrs,
   output logic                                rr_job_new_data,
   output logic                                rr_job_erase,
   output logic                                rr_tx_valid,
@@ -72,39 +72,39 @@ module spb_inline_seq
   input  logic                                rr_done_length_error,
 
   // Decoder core
-  output logic                                core_job_valid,
-  input  logic                                core_job_ready,
-  output spb_job_t                            core_job,
-  output spb_prof_hdr_t                       core_job_hdr,
-  output spb_prof_derived_t                   core_job_derived,
-  output logic                                core_llr_valid,
-  input  logic                                core_llr_ready,
-  output logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data,
-  output logic                                core_llr_last,
-  output logic                                core_llr_abort,
-  output spb_cause_e                          core_llr_cause,
-  output logic                                core_abort_valid,
-  output logic [SEQ_W-1:0]                    core_abort_seq,
+  output logic                                             core_job_valid,
+  input  logic                                             core_job_ready,
+  output spb_job_t                                         core_job,
+  output spb_prof_hdr_t                                    core_job_hdr,
+  output spb_prof_derived_t                                core_job_derived,
+  output logic                                             core_llr_valid,
+  input  logic                                             core_llr_ready,
+  output logic              [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data,
+  output logic                                             core_llr_last,
+  output logic                                             core_llr_abort,
+  output spb_cause_e                                       core_llr_cause,
+  output logic                                             core_abort_valid,
+  output logic              [        SEQ_W-1:0]            core_abort_seq,
 
   // Results taken by the packet stage, and their HARQ erasure
-  input  logic                                res_taken,
-  input  logic [ERASED_W-1:0]                 res_seq,
-  output logic                                res_erased,
+  input  logic                res_taken,
+  input  logic [ERASED_W-1:0] res_seq,
+  output logic                res_erased,
 
   // Software abort
-  input  logic                                abort_valid
+  input logic abort_valid
 );
 
-  localparam int QW     = $clog2(JOB_DEPTH);
+  localparam int QW = $clog2(JOB_DEPTH);
   localparam int BYTE_W = $clog2(LLRS_PER_BEAT);
   localparam int BEAT_W = LLR_CNT_W - BYTE_W;
 
   localparam logic [FIELD_M_W-1:0] FIELD_GF256 = 4'd8;
 
   typedef logic [LLR_CNT_W-1:0] count_t;
-  typedef logic [BEAT_W-1:0]    beat_idx_t;
-  typedef logic [QW-1:0]        qptr_t;
-  typedef logic [QW:0]          qcount_t;
+  typedef logic [BEAT_W-1:0] beat_idx_t;
+  typedef logic [QW-1:0] qptr_t;
+  typedef logic [QW:0] qcount_t;
   typedef logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr_beat_t;
 
   typedef struct packed {

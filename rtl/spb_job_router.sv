@@ -12,84 +12,84 @@ module spb_job_router
   parameter int ORDER_DEPTH  = 16,
   parameter int STREAM_DEPTH = 4
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Jobs from the I/O block
-  input  logic                                core_job_valid,
-  output logic                                core_job_ready,
-  input  spb_job_t                            core_job,
-  input  spb_prof_hdr_t                       core_job_hdr,
-  input  spb_prof_derived_t                   core_job_derived,
+  input  logic              core_job_valid,
+  output logic              core_job_ready,
+  input  spb_job_t          core_job,
+  input  spb_prof_hdr_t     core_job_hdr,
+  input  spb_prof_derived_t core_job_derived,
 
   // LLRs or information bytes
-  input  logic                                core_llr_valid,
-  output logic                                core_llr_ready,
-  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data,
-  input  logic                                core_llr_last,
-  input  logic                                core_llr_abort,
-  input  spb_cause_e                          core_llr_cause,
+  input  logic                                      core_llr_valid,
+  output logic                                      core_llr_ready,
+  input  logic       [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data,
+  input  logic                                      core_llr_last,
+  input  logic                                      core_llr_abort,
+  input  spb_cause_e                                core_llr_cause,
 
   // Results in acceptance order
-  output logic                                core_res_valid,
-  input  logic                                core_res_ready,
-  output spb_job_t                            core_res_job,
-  output spb_status_e                         core_res_status,
-  output logic [ITER_W-1:0]                   core_res_iters,
-  output spb_cause_e                          core_res_cause,
-  output logic [LLR_CNT_W-1:0]                core_res_bits,
-  output logic                                core_out_valid,
-  input  logic                                core_out_ready,
-  output logic [AXIS_DW-1:0]                  core_out_data,
-  output logic                                core_out_last,
+  output logic                        core_res_valid,
+  input  logic                        core_res_ready,
+  output spb_job_t                    core_res_job,
+  output spb_status_e                 core_res_status,
+  output logic        [   ITER_W-1:0] core_res_iters,
+  output spb_cause_e                  core_res_cause,
+  output logic        [LLR_CNT_W-1:0] core_res_bits,
+  output logic                        core_out_valid,
+  input  logic                        core_out_ready,
+  output logic        [  AXIS_DW-1:0] core_out_data,
+  output logic                        core_out_last,
 
   // Software aborts by sequence number
-  input  logic                                core_abort_valid,
-  input  logic [SEQ_W-1:0]                    core_abort_seq,
+  input logic             core_abort_valid,
+  input logic [SEQ_W-1:0] core_abort_seq,
 
   // Decoder core
-  output logic                                dec_job_valid,
-  input  logic                                dec_job_ready,
-  output spb_job_t                            dec_job,
-  output spb_prof_hdr_t                       dec_job_hdr,
-  output spb_prof_derived_t                   dec_job_der,
-  output logic                                dec_llr_valid,
-  input  logic                                dec_llr_ready,
-  output logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] dec_llr_data,
-  output logic                                dec_llr_last,
-  output logic                                dec_llr_abort,
-  output spb_cause_e                          dec_llr_cause,
-  output logic                                dec_abort_valid,
-  output logic [SEQ_W-1:0]                    dec_abort_seq,
-  input  logic                                dec_res_valid,
-  output logic                                dec_res_ready,
-  input  spb_job_t                            dec_res_job,
-  input  spb_status_e                         dec_res_status,
-  input  logic [ITER_W-1:0]                   dec_res_iters,
-  input  spb_cause_e                          dec_res_cause,
-  input  logic [LLR_CNT_W-1:0]                dec_res_info_bits,
-  input  logic                                dec_bits_valid,
-  output logic                                dec_bits_ready,
-  input  logic [AXIS_DW-1:0]                  dec_bits_data,
-  input  logic                                dec_bits_last,
+  output logic                                             dec_job_valid,
+  input  logic                                             dec_job_ready,
+  output spb_job_t                                         dec_job,
+  output spb_prof_hdr_t                                    dec_job_hdr,
+  output spb_prof_derived_t                                dec_job_der,
+  output logic                                             dec_llr_valid,
+  input  logic                                             dec_llr_ready,
+  output logic              [LLRS_PER_BEAT-1:0][LLR_W-1:0] dec_llr_data,
+  output logic                                             dec_llr_last,
+  output logic                                             dec_llr_abort,
+  output spb_cause_e                                       dec_llr_cause,
+  output logic                                             dec_abort_valid,
+  output logic              [        SEQ_W-1:0]            dec_abort_seq,
+  input  logic                                             dec_res_valid,
+  output logic                                             dec_res_ready,
+  input  spb_job_t                                         dec_res_job,
+  input  spb_status_e                                      dec_res_status,
+  input  logic              [       ITER_W-1:0]            dec_res_iters,
+  input  spb_cause_e                                       dec_res_cause,
+  input  logic              [    LLR_CNT_W-1:0]            dec_res_info_bits,
+  input  logic                                             dec_bits_valid,
+  output logic                                             dec_bits_ready,
+  input  logic              [      AXIS_DW-1:0]            dec_bits_data,
+  input  logic                                             dec_bits_last,
 
   // Encoder
-  output logic                                enc_job_valid,
-  input  logic                                enc_job_ready,
-  output spb_job_t                            enc_job,
-  output spb_prof_hdr_t                       enc_job_hdr,
-  output spb_prof_derived_t                   enc_job_derived,
-  output logic                                enc_info_valid,
-  input  logic                                enc_info_ready,
-  output logic [AXI_DW-1:0]                   enc_info_data,
-  output logic                                enc_info_last,
-  input  logic                                enc_cw_valid,
-  output logic                                enc_cw_ready,
-  input  logic [AXI_DW-1:0]                   enc_cw_data,
-  input  logic                                enc_cw_last,
-  input  logic                                enc_done_valid,
-  output logic                                enc_done_ready,
-  input  spb_cpl_t                            enc_done_cpl
+  output logic                           enc_job_valid,
+  input  logic                           enc_job_ready,
+  output spb_job_t                       enc_job,
+  output spb_prof_hdr_t                  enc_job_hdr,
+  output spb_prof_derived_t              enc_job_derived,
+  output logic                           enc_info_valid,
+  input  logic                           enc_info_ready,
+  output logic              [AXI_DW-1:0] enc_info_data,
+  output logic                           enc_info_last,
+  input  logic                           enc_cw_valid,
+  output logic                           enc_cw_ready,
+  input  logic              [AXI_DW-1:0] enc_cw_data,
+  input  logic                           enc_cw_last,
+  input  logic                           enc_done_valid,
+  output logic                           enc_done_ready,
+  input  spb_cpl_t                       enc_done_cpl
 );
 
   localparam logic [FIELD_M_W-1:0] FIELD_GF256 = FIELD_M_W'(unsigned'(8));
@@ -141,18 +141,18 @@ module spb_job_router
   assign job_fire        = core_job_valid && core_job_ready;
 
   spb_core_fifo #(
-    .T     (spb_op_e),
-    .DEPTH (ORDER_DEPTH)
+    .T    (spb_op_e),
+    .DEPTH(ORDER_DEPTH)
   ) u_order (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (1'b0),
-    .push_valid (job_fire),
-    .push_ready (order_push_ready),
-    .push_data  (core_job.op),
-    .pop_valid  (order_valid),
-    .pop_ready  (order_pop),
-    .pop_data   (order_op)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (1'b0),
+    .push_valid(job_fire),
+    .push_ready(order_push_ready),
+    .push_data (core_job.op),
+    .pop_valid (order_valid),
+    .pop_ready (order_pop),
+    .pop_data  (order_op)
   );
 
   // ---------------------------------------------------------------------------
@@ -168,18 +168,18 @@ module spb_job_router
   assign stream_push.drop = is_encode && !core_job_hdr.encodable;
 
   spb_core_fifo #(
-    .T     (stream_owner_t),
-    .DEPTH (STREAM_DEPTH)
+    .T    (stream_owner_t),
+    .DEPTH(STREAM_DEPTH)
   ) u_streams (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (1'b0),
-    .push_valid (job_fire && core_job.copy_ok),
-    .push_ready (stream_push_ready),
-    .push_data  (stream_push),
-    .pop_valid  (stream_valid),
-    .pop_ready  (stream_pop),
-    .pop_data   (stream_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (1'b0),
+    .push_valid(job_fire && core_job.copy_ok),
+    .push_ready(stream_push_ready),
+    .push_data (stream_push),
+    .pop_valid (stream_valid),
+    .pop_ready (stream_pop),
+    .pop_data  (stream_head)
   );
 
   assign to_dec  = stream_valid && stream_head.op == OP_DECODE;
@@ -213,44 +213,44 @@ module spb_job_router
   logic                 enc_out_last;
 
   spb_router_enc u_enc (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .start         (enc_job_valid && enc_job_ready),
-    .start_job     (core_job),
-    .start_refused (enc_refused),
-    .start_gf256   (core_job_hdr.m == FIELD_GF256),
-    .start_k       (core_job_derived.k),
-    .start_sent    (core_job_hdr.n - core_job_hdr.punct[core_job.rv]),
-    .llr_valid     (enc_llr_valid),
-    .llr_ready     (enc_llr_ready),
-    .llr_data      (core_llr_data),
-    .llr_last      (core_llr_last),
-    .llr_abort     (core_llr_abort),
-    .llr_cause     (core_llr_cause),
-    .abort_valid   (core_abort_valid),
-    .abort_seq     (core_abort_seq),
-    .abort_hit     (enc_abort_hit),
-    .res_valid     (enc_res_valid),
-    .res_ready     (enc_res_ready),
-    .res_job       (enc_res_job),
-    .res_status    (enc_res_status),
-    .res_cause     (enc_res_cause),
-    .res_bits      (enc_res_bits),
-    .out_valid     (enc_out_valid),
-    .out_ready     (enc_out_ready),
-    .out_data      (enc_out_data),
-    .out_last      (enc_out_last),
-    .info_valid    (enc_info_valid),
-    .info_ready    (enc_info_ready),
-    .info_data     (enc_info_data),
-    .info_last     (enc_info_last),
-    .cw_valid      (enc_cw_valid),
-    .cw_ready      (enc_cw_ready),
-    .cw_data       (enc_cw_data),
-    .cw_last       (enc_cw_last),
-    .done_valid    (enc_done_valid),
-    .done_ready    (enc_done_ready),
-    .done_cpl      (enc_done_cpl)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (enc_job_valid && enc_job_ready),
+    .start_job    (core_job),
+    .start_refused(enc_refused),
+    .start_gf256  (core_job_hdr.m == FIELD_GF256),
+    .start_k      (core_job_derived.k),
+    .start_sent   (core_job_hdr.n - core_job_hdr.punct[core_job.rv]),
+    .llr_valid    (enc_llr_valid),
+    .llr_ready    (enc_llr_ready),
+    .llr_data     (core_llr_data),
+    .llr_last     (core_llr_last),
+    .llr_abort    (core_llr_abort),
+    .llr_cause    (core_llr_cause),
+    .abort_valid  (core_abort_valid),
+    .abort_seq    (core_abort_seq),
+    .abort_hit    (enc_abort_hit),
+    .res_valid    (enc_res_valid),
+    .res_ready    (enc_res_ready),
+    .res_job      (enc_res_job),
+    .res_status   (enc_res_status),
+    .res_cause    (enc_res_cause),
+    .res_bits     (enc_res_bits),
+    .out_valid    (enc_out_valid),
+    .out_ready    (enc_out_ready),
+    .out_data     (enc_out_data),
+    .out_last     (enc_out_last),
+    .info_valid   (enc_info_valid),
+    .info_ready   (enc_info_ready),
+    .info_data    (enc_info_data),
+    .info_last    (enc_info_last),
+    .cw_valid     (enc_cw_valid),
+    .cw_ready     (enc_cw_ready),
+    .cw_data      (enc_cw_data),
+    .cw_last      (enc_cw_last),
+    .done_valid   (enc_done_valid),
+    .done_ready   (enc_done_ready),
+    .done_cpl     (enc_done_cpl)
   );
 
   // Aborts of encode jobs stop at the encoder side
@@ -297,8 +297,7 @@ module spb_job_router
             end
           end
         end
-        MG_DEC_DATA,
-        MG_ENC_DATA: begin
+        MG_DEC_DATA, MG_ENC_DATA: begin
           if (out_fire && core_out_last) begin
             state_q <= MG_IDLE;
           end

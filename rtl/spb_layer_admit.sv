@@ -6,18 +6,18 @@ module spb_layer_admit
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic                                      clk,
-  input  logic                                      rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Slot state
-  input  spb_frame_info_t [NUM_FRAMES-1:0]          frame_info,
-  input  logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
-  input  logic            [NUM_DEC_SLOTS-1:0]       release_want,
-  input  logic            [NUM_DEC_SLOTS-1:0]       slot_flowing,
-  input  logic            [NUM_DEC_SLOTS-1:0]       slot_lane_valid,
+  input spb_frame_info_t [   NUM_FRAMES-1:0]              frame_info,
+  input logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
+  input logic            [NUM_DEC_SLOTS-1:0]              release_want,
+  input logic            [NUM_DEC_SLOTS-1:0]              slot_flowing,
+  input logic            [NUM_DEC_SLOTS-1:0]              slot_lane_valid,
 
   // Grant, at most one slot per cycle
-  output logic            [NUM_DEC_SLOTS-1:0]       release_grant
+  output logic [NUM_DEC_SLOTS-1:0] release_grant
 );
 
   // ---------------------------------------------------------------------------
@@ -29,7 +29,7 @@ module spb_layer_admit
   // up to four edges holds the lane's VN engines for n_m cycles, so the gap
   // keeps the engines below full load and a layer does not queue behind the
   // one before it. The slots take turns.
-  localparam int               GAP_W   = NM_W + 1;
+  localparam int GAP_W = NM_W + 1;
   localparam logic [GAP_W-1:0] GAP_ONE = 1;
 
   logic                  lanes_quiet;
@@ -39,8 +39,7 @@ module spb_layer_admit
   logic [SLOT_IDX_W-1:0] grant_slot;
   logic [NM_W-1:0]       grant_nm;
 
-  assign lanes_quiet = !(|release_grant) && !(|slot_flowing) && !(|slot_lane_valid)
-                    && (gap_q <= GAP_ONE);
+  assign lanes_quiet = !(|release_grant) && !(|slot_flowing) && !(|slot_lane_valid) && (gap_q <= GAP_ONE);
 
   // ---------------------------------------------------------------------------
   // Round robin

@@ -8,61 +8,61 @@ module spb_layer_issue
 #(
   parameter int LANE_DEPTH = 8
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Frame control
-  input  logic                            start,
-  input  logic                            renew,
-  input  logic [FRAME_W-1:0]              start_frame,
-  input  spb_frame_info_t                 start_info,
-  input  logic                            stop,
-  output logic                            busy,
-  output logic [SEQ_G_W-1:0]              next_seq,
+  input  logic                          start,
+  input  logic                          renew,
+  input  logic            [FRAME_W-1:0] start_frame,
+  input  spb_frame_info_t               start_info,
+  input  logic                          stop,
+  output logic                          busy,
+  output logic            [SEQ_G_W-1:0] next_seq,
 
   // Hazard state from the retire side
-  input  logic [SEQ_G_W-1:0]              completed,
-  input  logic [SEQ_G_W-1:0]              retired,
-  input  logic [HOLD_SLOTS-1:0]           hold_written,
+  input logic [   SEQ_G_W-1:0] completed,
+  input logic [   SEQ_G_W-1:0] retired,
+  input logic [HOLD_SLOTS-1:0] hold_written,
 
   // Release of a staged layer to the lanes
-  output logic                            release_want,
-  input  logic                            release_grant,
-  output logic                            flowing,
+  output logic release_want,
+  input  logic release_grant,
+  output logic flowing,
 
   // Edges from the fetch
-  input  logic                            edge_valid,
-  output logic                            edge_ready,
-  input  spb_fetch_edge_t                 edge_in,
+  input  logic            edge_valid,
+  output logic            edge_ready,
+  input  spb_fetch_edge_t edge_in,
 
   // Inverse table of the frame
-  output logic                            inv_req,
-  output logic [SYM_W-1:0]                inv_addr,
-  input  logic [SYM_W-1:0]                inv_rdata,
+  output logic             inv_req,
+  output logic [SYM_W-1:0] inv_addr,
+  input  logic [SYM_W-1:0] inv_rdata,
 
   // Dispatch record for the retire side
-  output logic                            disp_valid,
-  output logic [HOLD_W-1:0]               disp_hold,
-  output logic [LANE_W-1:0]               disp_lane,
-  output logic [POS_W-1:0]                disp_pos,
-  output logic                            disp_first,
-  output logic                            disp_row_last,
-  output logic                            disp_layer_last,
+  output logic              disp_valid,
+  output logic [HOLD_W-1:0] disp_hold,
+  output logic [LANE_W-1:0] disp_lane,
+  output logic [ POS_W-1:0] disp_pos,
+  output logic              disp_first,
+  output logic              disp_row_last,
+  output logic              disp_layer_last,
 
   // Lane queues
-  output logic           [NUM_LANES-1:0]  lane_valid,
-  input  logic           [NUM_LANES-1:0]  lane_ready,
-  output spb_lane_edge_t [NUM_LANES-1:0]  lane_edge,
+  output logic           [NUM_LANES-1:0] lane_valid,
+  input  logic           [NUM_LANES-1:0] lane_ready,
+  output spb_lane_edge_t [NUM_LANES-1:0] lane_edge,
 
   // Layer release, for measurements and checks
-  output logic                            layer_start,
-  output logic [SEQ_G_W-1:0]              layer_seq
+  output logic               layer_start,
+  output logic [SEQ_G_W-1:0] layer_seq
 );
 
   localparam logic [SEQ_G_W-1:0] DEPTH_G = SEQ_G_W'(DEP_DEPTH);
-  localparam logic [SEQ_G_W-1:0] HOLD_G  = SEQ_G_W'(HOLD_SLOTS);
-  localparam int                 DEP_W   = $clog2(DEP_DEPTH + 1);
-  localparam logic [DEP_W-1:0]   DEP_ALL = DEP_W'(DEP_DEPTH);
+  localparam logic [SEQ_G_W-1:0] HOLD_G = SEQ_G_W'(HOLD_SLOTS);
+  localparam int DEP_W = $clog2(DEP_DEPTH + 1);
+  localparam logic [DEP_W-1:0] DEP_ALL = DEP_W'(DEP_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Frame state
@@ -320,17 +320,17 @@ module spb_layer_issue
     queue_entry_t head;
 
     spb_core_ram_fifo #(
-      .T     (queue_entry_t),
-      .DEPTH (LANE_DEPTH)
+      .T    (queue_entry_t),
+      .DEPTH(LANE_DEPTH)
     ) u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_valid (p1_valid_q && p1_edge_q.lane == LANE),
-      .push_ready (push_ready[l]),
-      .push_data  (push_entry),
-      .pop_valid  (head_valid),
-      .pop_ready  (lane_ready[l]),
-      .pop_data   (head)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(p1_valid_q && p1_edge_q.lane == LANE),
+      .push_ready(push_ready[l]),
+      .push_data (push_entry),
+      .pop_valid (head_valid),
+      .pop_ready (lane_ready[l]),
+      .pop_data  (head)
     );
 
     assign lane_valid[l] = head_valid && !(pend_q && head.hold == pend_hold);

@@ -6,64 +6,64 @@ module spb_layer_retire
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Frame control
-  input  logic                                  start,
-  input  logic                                  renew,
-  input  logic                                  seal,
-  input  logic [SEQ_G_W-1:0]                    seal_seq,
-  input  spb_frame_info_t                       start_info,
-  input  logic                                  frame_abort,
+  input logic                          start,
+  input logic                          renew,
+  input logic                          seal,
+  input logic            [SEQ_G_W-1:0] seal_seq,
+  input spb_frame_info_t               start_info,
+  input logic                          frame_abort,
 
   // Dispatch records
-  input  logic                                  disp_valid,
-  input  logic [HOLD_W-1:0]                     disp_hold,
-  input  logic [LANE_W-1:0]                     disp_lane,
-  input  logic [POS_W-1:0]                      disp_pos,
-  input  logic                                  disp_first,
-  input  logic                                  disp_row_last,
-  input  logic                                  disp_layer_last,
+  input logic              disp_valid,
+  input logic [HOLD_W-1:0] disp_hold,
+  input logic [LANE_W-1:0] disp_lane,
+  input logic [ POS_W-1:0] disp_pos,
+  input logic              disp_first,
+  input logic              disp_row_last,
+  input logic              disp_layer_last,
 
   // Decisions, row results and finished C2V writes per lane
-  input  logic      [NUM_LANES-1:0]             dec_valid,
-  input  logic      [NUM_LANES-1:0][HOLD_W-1:0] dec_hold,
-  input  logic      [NUM_LANES-1:0]             row_valid,
-  input  logic      [NUM_LANES-1:0][HOLD_W-1:0] row_hold,
-  input  logic      [NUM_LANES-1:0]             row_satisfied,
-  input  logic      [NUM_LANES-1:0]             wr_valid,
-  input  logic      [NUM_LANES-1:0][HOLD_W-1:0] wr_hold,
+  input logic [NUM_LANES-1:0]             dec_valid,
+  input logic [NUM_LANES-1:0][HOLD_W-1:0] dec_hold,
+  input logic [NUM_LANES-1:0]             row_valid,
+  input logic [NUM_LANES-1:0][HOLD_W-1:0] row_hold,
+  input logic [NUM_LANES-1:0]             row_satisfied,
+  input logic [NUM_LANES-1:0]             wr_valid,
+  input logic [NUM_LANES-1:0][HOLD_W-1:0] wr_hold,
 
   // Decision hold read, granted per lane
-  output logic                                  hold_rd_valid,
-  input  logic                                  hold_rd_ready,
-  output logic      [LANE_W-1:0]                hold_rd_lane,
-  output logic      [HOLD_AW-1:0]               hold_rd_addr,
-  input  spb_hold_t [NUM_LANES-1:0]             hold_rd_data,
+  output logic                      hold_rd_valid,
+  input  logic                      hold_rd_ready,
+  output logic      [   LANE_W-1:0] hold_rd_lane,
+  output logic      [  HOLD_AW-1:0] hold_rd_addr,
+  input  spb_hold_t [NUM_LANES-1:0] hold_rd_data,
 
   // Decision buffer of the frame
-  output logic      [DBUF_BANKS-1:0]            db_req,
-  output logic      [DBUF_BANKS-1:0]            db_we,
-  output logic      [DBUF_BANKS-1:0][DBUF_AW-1:0] db_addr,
-  output logic      [DBUF_BANKS-1:0][SYM_W-1:0] db_wdata,
-  input  logic      [DBUF_BANKS-1:0][SYM_W-1:0] db_rdata,
+  output logic [DBUF_BANKS-1:0]              db_req,
+  output logic [DBUF_BANKS-1:0]              db_we,
+  output logic [DBUF_BANKS-1:0][DBUF_AW-1:0] db_addr,
+  output logic [DBUF_BANKS-1:0][  SYM_W-1:0] db_wdata,
+  input  logic [DBUF_BANKS-1:0][  SYM_W-1:0] db_rdata,
 
   // Hazard state
-  output logic [SEQ_G_W-1:0]                    completed,
-  output logic [SEQ_G_W-1:0]                    retired,
-  output logic [HOLD_SLOTS-1:0]                  hold_written,
-  output logic                                  stop,
+  output logic [   SEQ_G_W-1:0] completed,
+  output logic [   SEQ_G_W-1:0] retired,
+  output logic [HOLD_SLOTS-1:0] hold_written,
+  output logic                  stop,
 
   // End of a sealed frame
-  output logic                                  old_done,
-  output logic                                  draining,
-  output spb_status_e                           done_status,
-  output logic [ITER_W-1:0]                     done_iters,
+  output logic                     old_done,
+  output logic                     draining,
+  output spb_status_e              done_status,
+  output logic        [ITER_W-1:0] done_iters,
 
   // Retirement, for checks
-  output logic                                  retire_valid,
-  output logic [SEQ_G_W-1:0]                    retire_seq
+  output logic               retire_valid,
+  output logic [SEQ_G_W-1:0] retire_seq
 );
 
   // ---------------------------------------------------------------------------

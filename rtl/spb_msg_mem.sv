@@ -12,41 +12,41 @@ module spb_msg_mem
   parameter int BANK_Q    = 2,
   parameter int WR_USER_W = 4
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Read requesters
-  input  logic          [NUM_RD-1:0]           rd_req_valid,
-  output logic          [NUM_RD-1:0]           rd_req_ready,
-  input  logic          [NUM_RD-1:0][MSG_AW-1:0] rd_req_addr,
+  input  logic [NUM_RD-1:0]             rd_req_valid,
+  output logic [NUM_RD-1:0]             rd_req_ready,
+  input  logic [NUM_RD-1:0][MSG_AW-1:0] rd_req_addr,
 
-  output logic          [NUM_RD-1:0]           rd_rsp_valid,
-  input  logic          [NUM_RD-1:0]           rd_rsp_ready,
-  output spb_msg_word_t [NUM_RD-1:0]           rd_rsp_data,
+  output logic          [NUM_RD-1:0] rd_rsp_valid,
+  input  logic          [NUM_RD-1:0] rd_rsp_ready,
+  output spb_msg_word_t [NUM_RD-1:0] rd_rsp_data,
 
   // Write requesters
-  input  logic          [NUM_WR-1:0]           wr_req_valid,
-  output logic          [NUM_WR-1:0]           wr_req_ready,
-  input  logic          [NUM_WR-1:0][MSG_AW-1:0] wr_req_addr,
-  input  spb_msg_word_t [NUM_WR-1:0]           wr_req_data,
+  input  logic          [NUM_WR-1:0]                wr_req_valid,
+  output logic          [NUM_WR-1:0]                wr_req_ready,
+  input  logic          [NUM_WR-1:0][   MSG_AW-1:0] wr_req_addr,
+  input  spb_msg_word_t [NUM_WR-1:0]                wr_req_data,
   input  logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_req_user,
 
   // A write is done once it holds its place in the bank queue
-  output logic          [NUM_WR-1:0]           wr_done,
-  output logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user
+  output logic [NUM_WR-1:0]                wr_done,
+  output logic [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user
 );
 
-  localparam int NUM_REQ  = NUM_RD + NUM_WR;
-  localparam int ID_W     = $clog2(NUM_REQ);
+  localparam int NUM_REQ = NUM_RD + NUM_WR;
+  localparam int ID_W = $clog2(NUM_REQ);
   localparam int SLOT_W_R = (ROB_DEPTH > 1) ? $clog2(ROB_DEPTH) : 1;
-  localparam int ROB_CW   = $clog2(ROB_DEPTH + 1);
-  localparam int BANK_W   = $clog2(MSG_BANKS);
+  localparam int ROB_CW = $clog2(ROB_DEPTH + 1);
+  localparam int BANK_W = $clog2(MSG_BANKS);
   localparam int SUB_RAMS = MSG_BANK_DEPTH / MSG_PAGE_WORDS;
-  localparam int SUB_W    = $clog2(SUB_RAMS);
-  localparam int SUB_AW   = MSG_BANK_AW - SUB_W;
+  localparam int SUB_W = $clog2(SUB_RAMS);
+  localparam int SUB_AW = MSG_BANK_AW - SUB_W;
 
   localparam logic [SLOT_W_R-1:0] ROB_LAST = SLOT_W_R'(ROB_DEPTH - 1);
-  localparam logic [ROB_CW-1:0]   ROB_FULL = ROB_CW'(ROB_DEPTH);
+  localparam logic [ROB_CW-1:0] ROB_FULL = ROB_CW'(ROB_DEPTH);
 
   typedef struct packed {
     logic                   we;
@@ -102,18 +102,18 @@ module spb_msg_mem
     assign rd_req_ready[r] = rd_in_ready[r] && (rob_count_q[r] != ROB_FULL);
 
     spb_core_fifo #(
-      .T     (mem_req_t),
-      .DEPTH (IN_DEPTH)
+      .T    (mem_req_t),
+      .DEPTH(IN_DEPTH)
     ) u_in (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (1'b0),
-      .push_valid (rd_req_valid[r] && rd_req_ready[r]),
-      .push_ready (rd_in_ready[r]),
-      .push_data  (push_entry),
-      .pop_valid  (head_valid[r]),
-      .pop_ready  (head_pop[r]),
-      .pop_data   (head[r])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push_valid(rd_req_valid[r] && rd_req_ready[r]),
+      .push_ready(rd_in_ready[r]),
+      .push_data (push_entry),
+      .pop_valid (head_valid[r]),
+      .pop_ready (head_pop[r]),
+      .pop_data  (head[r])
     );
   end
 
@@ -133,18 +133,18 @@ module spb_msg_mem
     end
 
     spb_core_fifo #(
-      .T     (mem_req_t),
-      .DEPTH (IN_DEPTH)
+      .T    (mem_req_t),
+      .DEPTH(IN_DEPTH)
     ) u_in (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (1'b0),
-      .push_valid (wr_req_valid[w]),
-      .push_ready (wr_req_ready[w]),
-      .push_data  (push_entry),
-      .pop_valid  (head_valid[NUM_RD+w]),
-      .pop_ready  (head_pop[NUM_RD+w]),
-      .pop_data   (head[NUM_RD+w])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push_valid(wr_req_valid[w]),
+      .push_ready(wr_req_ready[w]),
+      .push_data (push_entry),
+      .pop_valid (head_valid[NUM_RD+w]),
+      .pop_ready (head_pop[NUM_RD+w]),
+      .pop_data  (head[NUM_RD+w])
     );
 
     assign wr_done[w]      = head_pop[NUM_RD+w];
@@ -214,18 +214,18 @@ module spb_msg_mem
     end
 
     spb_core_fifo #(
-      .T     (bank_req_t),
-      .DEPTH (BANK_Q)
+      .T    (bank_req_t),
+      .DEPTH(BANK_Q)
     ) u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (1'b0),
-      .push_valid (bank_grant[b] != '0),
-      .push_ready (queue_ready),
-      .push_data  (grant_entry),
-      .pop_valid  (queue_valid),
-      .pop_ready  (1'b1),
-      .pop_data   (queue_head)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push_valid(bank_grant[b] != '0),
+      .push_ready(queue_ready),
+      .push_data (grant_entry),
+      .pop_valid (queue_valid),
+      .pop_ready (1'b1),
+      .pop_data  (queue_head)
     );
 
     // Four 256-word RAMs per bank
@@ -235,15 +235,15 @@ module spb_msg_mem
       assign sub_req[s] = queue_valid && (queue_head.row[MSG_BANK_AW-1:SUB_AW] == SUB);
 
       spb_ram #(
-        .DEPTH (MSG_PAGE_WORDS),
-        .WIDTH (MSG_WORD_W)
+        .DEPTH(MSG_PAGE_WORDS),
+        .WIDTH(MSG_WORD_W)
       ) u_ram (
-        .clk   (clk),
-        .req   (sub_req[s]),
-        .we    (queue_head.we),
-        .addr  (queue_head.row[SUB_AW-1:0]),
-        .wdata (queue_head.data),
-        .rdata (sub_rdata[s])
+        .clk  (clk),
+        .req  (sub_req[s]),
+        .we   (queue_head.we),
+        .addr (queue_head.row[SUB_AW-1:0]),
+        .wdata(queue_head.data),
+        .rdata(sub_rdata[s])
       );
     end
 

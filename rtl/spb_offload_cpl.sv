@@ -11,62 +11,62 @@ module spb_offload_cpl
 #(
   parameter int LEN_W = 16
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Output addresses by sequence number, written at acceptance
-  input  logic                   acc_push,
-  input  logic [SEQ_W-1:0]       acc_seq,
-  input  logic [AXI_AW-1:0]      acc_out_addr,
+  input logic              acc_push,
+  input logic [ SEQ_W-1:0] acc_seq,
+  input logic [AXI_AW-1:0] acc_out_addr,
 
   // Results from the decoder core
-  input  logic                   core_res_valid,
-  output logic                   core_res_ready,
-  input  spb_job_t               core_res_job,
-  input  spb_status_e            core_res_status,
-  input  logic [ITER_W-1:0]      core_res_iters,
-  input  spb_cause_e             core_res_cause,
-  input  logic [LLR_CNT_W-1:0]   core_res_bits,
-  input  logic                   res_erased,
-  input  logic                   core_out_valid,
-  output logic                   core_out_ready,
-  input  logic [AXIS_DW-1:0]     core_out_data,
-  input  logic                   core_out_last,
+  input  logic                        core_res_valid,
+  output logic                        core_res_ready,
+  input  spb_job_t                    core_res_job,
+  input  spb_status_e                 core_res_status,
+  input  logic        [   ITER_W-1:0] core_res_iters,
+  input  spb_cause_e                  core_res_cause,
+  input  logic        [LLR_CNT_W-1:0] core_res_bits,
+  input  logic                        res_erased,
+  input  logic                        core_out_valid,
+  output logic                        core_out_ready,
+  input  logic        [  AXIS_DW-1:0] core_out_data,
+  input  logic                        core_out_last,
 
   // Stream outcomes in order, and the stream still running
   input  logic                   track_valid,
-  input  logic [SEQ_W-1:0]       track_seq,
+  input  logic       [SEQ_W-1:0] track_seq,
   input  spb_cause_e             track_cause,
   output logic                   track_pop,
   input  logic                   stream_active,
-  input  logic [SEQ_W-1:0]       stream_seq,
+  input  logic       [SEQ_W-1:0] stream_seq,
 
   // Output writes
-  output logic                   out_cmd_valid,
-  input  logic                   out_cmd_ready,
-  output logic [AXI_AW-1:0]      out_cmd_addr,
-  output logic [LEN_W-1:0]       out_cmd_len,
-  output logic                   out_valid,
-  input  logic                   out_ready,
-  output logic [AXIS_DW-1:0]     out_data,
-  input  logic                   out_done,
-  input  logic                   out_err,
+  output logic               out_cmd_valid,
+  input  logic               out_cmd_ready,
+  output logic [ AXI_AW-1:0] out_cmd_addr,
+  output logic [  LEN_W-1:0] out_cmd_len,
+  output logic               out_valid,
+  input  logic               out_ready,
+  output logic [AXIS_DW-1:0] out_data,
+  input  logic               out_done,
+  input  logic               out_err,
 
   // Completions in acceptance order
-  output logic                   cpl_valid,
-  output spb_cpl_t               cpl,
+  output logic     cpl_valid,
+  output spb_cpl_t cpl,
 
-  output logic                   res_taken,
-  output logic                   write_error
+  output logic res_taken,
+  output logic write_error
 );
 
-  localparam int TAB_W  = 6;
-  localparam int TABLE  = 1 << TAB_W;
+  localparam int TAB_W = 6;
+  localparam int TABLE = 1 << TAB_W;
   localparam int LINE_W = AXI_AW - 4;
   localparam int TAIL_W = $clog2(AXIS_DW);
 
-  typedef logic [AXIS_DW-1:0]   beat_t;
-  typedef logic [LEN_W-1:0]     len_t;
+  typedef logic [AXIS_DW-1:0] beat_t;
+  typedef logic [LEN_W-1:0] len_t;
 
   typedef enum logic [2:0] {
     R_IDLE,

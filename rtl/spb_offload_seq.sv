@@ -15,71 +15,71 @@ module spb_offload_seq
   parameter int LEN_W       = 16,
   parameter int ERASED_W    = 6
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Accepted jobs
-  output logic                                job_room,
-  input  logic                                job_push,
-  input  spb_job_t                            job,
-  input  spb_prof_hdr_t                       job_hdr,
-  input  spb_prof_derived_t                   job_derived,
-  input  spb_desc_t                           job_desc,
+  output logic              job_room,
+  input  logic              job_push,
+  input  spb_job_t          job,
+  input  spb_prof_hdr_t     job_hdr,
+  input  spb_prof_derived_t job_derived,
+  input  spb_desc_t         job_desc,
 
   // HARQ process locks
-  output logic                                lock_req,
-  output logic [HARQ_W-1:0]                   lock_proc,
-  output logic [SLOT_W-1:0]                   lock_slot,
-  output logic [GEN_W-1:0]                    lock_gen,
-  output logic                                lock_new_data,
-  input  logic                                lock_grant,
-  input  logic                                lock_erase,
-  output logic                                wb_begin,
-  output logic [HARQ_W-1:0]                   wb_proc,
-  output logic                                rel_valid,
-  output logic [HARQ_W-1:0]                   rel_proc,
-  output logic                                rel_ok,
+  output logic              lock_req,
+  output logic [HARQ_W-1:0] lock_proc,
+  output logic [SLOT_W-1:0] lock_slot,
+  output logic [ GEN_W-1:0] lock_gen,
+  output logic              lock_new_data,
+  input  logic              lock_grant,
+  input  logic              lock_erase,
+  output logic              wb_begin,
+  output logic [HARQ_W-1:0] wb_proc,
+  output logic              rel_valid,
+  output logic [HARQ_W-1:0] rel_proc,
+  output logic              rel_ok,
 
   // Input stream (LLRs or information bytes)
-  output logic                                in_cmd_valid,
-  input  logic                                in_cmd_ready,
-  output logic [AXI_AW-1:0]                   in_cmd_addr,
-  output logic [LEN_W-1:0]                    in_cmd_len,
-  input  logic                                in_valid,
-  output logic                                in_ready,
-  input  logic [AXIS_DW-1:0]                  in_data,
-  input  logic                                in_last,
-  input  logic                                in_err,
+  output logic               in_cmd_valid,
+  input  logic               in_cmd_ready,
+  output logic [ AXI_AW-1:0] in_cmd_addr,
+  output logic [  LEN_W-1:0] in_cmd_len,
+  input  logic               in_valid,
+  output logic               in_ready,
+  input  logic [AXIS_DW-1:0] in_data,
+  input  logic               in_last,
+  input  logic               in_err,
 
   // Old HARQ buffer
-  output logic                                old_cmd_valid,
-  input  logic                                old_cmd_ready,
-  output logic [AXI_AW-1:0]                   old_cmd_addr,
-  output logic [LEN_W-1:0]                    old_cmd_len,
-  input  logic                                old_valid,
-  output logic                                old_ready,
-  input  logic [AXIS_DW-1:0]                  old_data,
-  input  logic                                old_err,
+  output logic               old_cmd_valid,
+  input  logic               old_cmd_ready,
+  output logic [ AXI_AW-1:0] old_cmd_addr,
+  output logic [  LEN_W-1:0] old_cmd_len,
+  input  logic               old_valid,
+  output logic               old_ready,
+  input  logic [AXIS_DW-1:0] old_data,
+  input  logic               old_err,
 
   // HARQ write-back
-  output logic                                wb_cmd_valid,
-  input  logic                                wb_cmd_ready,
-  output logic [AXI_AW-1:0]                   wb_cmd_addr,
-  output logic [LEN_W-1:0]                    wb_cmd_len,
-  output logic                                wb_valid,
-  input  logic                                wb_ready,
-  output logic [AXIS_DW-1:0]                  wb_data,
-  input  logic                                wb_done,
-  input  logic                                wb_err,
+  output logic               wb_cmd_valid,
+  input  logic               wb_cmd_ready,
+  output logic [ AXI_AW-1:0] wb_cmd_addr,
+  output logic [  LEN_W-1:0] wb_cmd_len,
+  output logic               wb_valid,
+  input  logic               wb_ready,
+  output logic [AXIS_DW-1:0] wb_data,
+  input  logic               wb_done,
+  input  logic               wb_err,
 
   // Rate recovery
   output logic                                rr_job_valid,
   input  logic                                rr_job_ready,
-  output logic [COL_W-1:0]                    rr_job_n,
-  output logic [FIELD_M_W-1:0]                rr_job_m,
-  output logic [COL_W-1:0]                    rr_job_k,
-  output logic [COL_W-1:0]                    rr_job_punct,
-  output logic [LLR_CNT_W-1:0]                rr_job_llrs,
+  output logic [        COL_W-1:0]            rr_job_n,
+  output logic [    FIELD_M_W-1:0]            rr_job_m,
+  output logic [        COL_W-1:0]            rr_job_k,
+  output logic [        COL_W-1:0]            rr_job_punct,
+  output logic [    LLR_CNT_W-1:0]            rr_job_llrs,
   output logic                                rr_job_new_data,
   output logic                                rr_job_erase,
   output logic                                rr_tx_valid,
@@ -102,39 +102,39 @@ module spb_offload_seq
   input  logic                                rr_done_length_error,
 
   // Decoder core
-  output logic                                core_job_valid,
-  input  logic                                core_job_ready,
-  output spb_job_t                            core_job,
-  output spb_prof_hdr_t                       core_job_hdr,
-  output spb_prof_derived_t                   core_job_derived,
-  output logic                                core_llr_valid,
-  input  logic                                core_llr_ready,
-  output logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data,
-  output logic                                core_llr_last,
-  output logic                                core_llr_abort,
-  output spb_cause_e                          core_llr_cause,
-  output logic                                core_abort_valid,
-  output logic [SEQ_W-1:0]                    core_abort_seq,
+  output logic                                             core_job_valid,
+  input  logic                                             core_job_ready,
+  output spb_job_t                                         core_job,
+  output spb_prof_hdr_t                                    core_job_hdr,
+  output spb_prof_derived_t                                core_job_derived,
+  output logic                                             core_llr_valid,
+  input  logic                                             core_llr_ready,
+  output logic              [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data,
+  output logic                                             core_llr_last,
+  output logic                                             core_llr_abort,
+  output spb_cause_e                                       core_llr_cause,
+  output logic                                             core_abort_valid,
+  output logic              [        SEQ_W-1:0]            core_abort_seq,
 
   // Stream outcomes for the result path
-  output logic                                track_valid,
-  output logic [SEQ_W-1:0]                    track_seq,
-  output spb_cause_e                          track_cause,
-  input  logic                                track_pop,
-  output logic                                stream_active,
-  output logic [SEQ_W-1:0]                    stream_seq,
+  output logic                   track_valid,
+  output logic       [SEQ_W-1:0] track_seq,
+  output spb_cause_e             track_cause,
+  input  logic                   track_pop,
+  output logic                   stream_active,
+  output logic       [SEQ_W-1:0] stream_seq,
 
   // Results taken, their HARQ erasure, and software aborts by sequence number
-  input  logic                                res_taken,
-  input  logic [ERASED_W-1:0]                 res_seq,
-  output logic                                res_erased,
-  input  logic                                abort_valid,
-  input  logic [SEQ_W-1:0]                    abort_seq,
+  input  logic                res_taken,
+  input  logic [ERASED_W-1:0] res_seq,
+  output logic                res_erased,
+  input  logic                abort_valid,
+  input  logic [   SEQ_W-1:0] abort_seq,
 
   // Data errors
-  output logic                                data_error,
-  output logic                                data_error_write,
-  output logic [RING_W-1:0]                   data_error_ring
+  output logic              data_error,
+  output logic              data_error_write,
+  output logic [RING_W-1:0] data_error_ring
 );
 
   localparam int QW = $clog2(JOB_DEPTH);
@@ -143,12 +143,12 @@ module spb_offload_seq
   localparam logic [FIELD_M_W-1:0] FIELD_GF256 = 4'd8;
 
   typedef logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr_beat_t;
-  typedef logic [LLR_CNT_W-1:0]                count_t;
-  typedef logic [LEN_W-1:0]                    len_t;
-  typedef logic [QW-1:0]                       qptr_t;
-  typedef logic [QW:0]                         qcount_t;
-  typedef logic [TW-1:0]                       tptr_t;
-  typedef logic [TW:0]                         tcount_t;
+  typedef logic [LLR_CNT_W-1:0] count_t;
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [QW-1:0] qptr_t;
+  typedef logic [QW:0] qcount_t;
+  typedef logic [TW-1:0] tptr_t;
+  typedef logic [TW:0] tcount_t;
 
   // Entries from the head, modulo the queue size
   function automatic qptr_t from_head(qptr_t at, qptr_t first);
@@ -708,8 +708,9 @@ module spb_offload_seq
   always_comb begin
     mark = '0;
     for (int i = 0; i < JOB_DEPTH; i++) begin
-      if (abort_valid && in_queue && !to_core && qcount_t'(from_head(qptr_t'(unsigned'(i)), q_rd_q)) < q_count_q
-          && queue_q[i].job.seq == abort_seq) begin
+      if (abort_valid && in_queue && !to_core && qcount_t'(from_head(
+              qptr_t'(unsigned'(i)), q_rd_q
+          )) < q_count_q && queue_q[i].job.seq == abort_seq) begin
         mark[i] = 1'b1;
       end
     end

@@ -6,30 +6,30 @@ module spb_operand_gather
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Lane queues of the two slots
-  input  logic           [NUM_DEC_SLOTS-1:0]  src_valid,
-  output logic           [NUM_DEC_SLOTS-1:0]  src_ready,
-  input  spb_lane_edge_t [NUM_DEC_SLOTS-1:0]  src_edge,
+  input  logic           [NUM_DEC_SLOTS-1:0] src_valid,
+  output logic           [NUM_DEC_SLOTS-1:0] src_ready,
+  input  spb_lane_edge_t [NUM_DEC_SLOTS-1:0] src_edge,
 
   // Message memory read port
-  output logic                                rd_req_valid,
-  input  logic                                rd_req_ready,
-  output logic [MSG_AW-1:0]                   rd_req_addr,
-  input  logic                                rd_rsp_valid,
-  output logic                                rd_rsp_ready,
-  input  spb_msg_word_t                       rd_rsp_data,
+  output logic                       rd_req_valid,
+  input  logic                       rd_req_ready,
+  output logic          [MSG_AW-1:0] rd_req_addr,
+  input  logic                       rd_rsp_valid,
+  output logic                       rd_rsp_ready,
+  input  spb_msg_word_t              rd_rsp_data,
 
   // VN unit input
-  output logic                                vn_valid,
-  input  logic                                vn_ready,
-  output spb_msg_t                            vn_channel,
-  output spb_msg_t [SIB_MAX-1:0]              vn_sibling,
-  output logic [SIB_CNT_W-1:0]                vn_count,
-  output spb_engine_cfg_t                     vn_cfg,
-  output spb_edge_tag_t                       vn_tag
+  output logic                            vn_valid,
+  input  logic                            vn_ready,
+  output spb_msg_t                        vn_channel,
+  output spb_msg_t        [  SIB_MAX-1:0] vn_sibling,
+  output logic            [SIB_CNT_W-1:0] vn_count,
+  output spb_engine_cfg_t                 vn_cfg,
+  output spb_edge_tag_t                   vn_tag
 );
 
   // Read descriptors in flight
@@ -161,18 +161,18 @@ module spb_operand_gather
   logic                 rsp_word_last;
 
   spb_core_fifo #(
-    .T     (desc_t),
-    .DEPTH (DESC_DEPTH)
+    .T    (desc_t),
+    .DEPTH(DESC_DEPTH)
   ) u_desc (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (1'b0),
-    .push_valid (edge_done),
-    .push_ready (desc_ready),
-    .push_data  (desc_push),
-    .pop_valid  (desc_valid),
-    .pop_ready  (rsp_fire && rsp_msg_last && rsp_word_last),
-    .pop_data   (desc_head)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (1'b0),
+    .push_valid(edge_done),
+    .push_ready(desc_ready),
+    .push_data (desc_push),
+    .pop_valid (desc_valid),
+    .pop_ready (rsp_fire && rsp_msg_last && rsp_word_last),
+    .pop_data  (desc_head)
   );
 
   // The next edge may start to fill the assembly registers in the cycle in
@@ -215,16 +215,16 @@ module spb_operand_gather
     if (rsp_fire) begin
       for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
         if (rsp_word_q) begin
-          asm_q[rsp_msg_q].entry[ENTRIES_PER_WORD+k] <= spb_entry_t'(rd_rsp_data[k*ENTRY_W +: ENTRY_W]);
+          asm_q[rsp_msg_q].entry[ENTRIES_PER_WORD+k] <= spb_entry_t'(rd_rsp_data[k*ENTRY_W+:ENTRY_W]);
         end else begin
-          asm_q[rsp_msg_q].entry[k] <= spb_entry_t'(rd_rsp_data[k*ENTRY_W +: ENTRY_W]);
+          asm_q[rsp_msg_q].entry[k] <= spb_entry_t'(rd_rsp_data[k*ENTRY_W+:ENTRY_W]);
           if (!desc_head.wide) begin
             asm_q[rsp_msg_q].entry[ENTRIES_PER_WORD+k] <= '0;
           end
         end
       end
       if (!rsp_word_q) begin
-        asm_q[rsp_msg_q].comp <= rd_rsp_data[ENTRIES_PER_WORD*ENTRY_W +: COST_W];
+        asm_q[rsp_msg_q].comp <= rd_rsp_data[ENTRIES_PER_WORD*ENTRY_W+:COST_W];
       end
     end
   end

@@ -5,33 +5,33 @@
 module spb_out_packet
   import spb_pkg::*;
 (
-  input  logic                 clk,
-  input  logic                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Result from the decoder core
-  input  logic                 res_valid,
-  output logic                 res_ready,
-  input  spb_job_t             res_job,
-  input  spb_status_e          res_status,
-  input  logic [ITER_W-1:0]    res_iters,
-  input  spb_cause_e           res_cause,
-  input  logic                 res_harq_erased,
-  input  logic [LLR_CNT_W-1:0] res_bits,
+  input  logic                        res_valid,
+  output logic                        res_ready,
+  input  spb_job_t                    res_job,
+  input  spb_status_e                 res_status,
+  input  logic        [   ITER_W-1:0] res_iters,
+  input  spb_cause_e                  res_cause,
+  input  logic                        res_harq_erased,
+  input  logic        [LLR_CNT_W-1:0] res_bits,
 
   // Information bits
-  input  logic                 out_valid,
-  output logic                 out_ready,
-  input  logic [AXIS_DW-1:0]   out_data,
-  input  logic                 out_last,
+  input  logic               out_valid,
+  output logic               out_ready,
+  input  logic [AXIS_DW-1:0] out_data,
+  input  logic               out_last,
 
   // Packet output
-  output logic [AXIS_DW-1:0]   axis_out_tdata,
-  output logic                 axis_out_tlast,
-  output logic                 axis_out_tvalid,
-  input  logic                 axis_out_tready,
+  output logic [AXIS_DW-1:0] axis_out_tdata,
+  output logic               axis_out_tlast,
+  output logic               axis_out_tvalid,
+  input  logic               axis_out_tready,
 
-  output logic                 packet_busy,
-  output logic                 packet_done
+  output logic packet_busy,
+  output logic packet_done
 );
 
   localparam int TAIL_W = $clog2(AXIS_DW);

@@ -6,50 +6,50 @@ module spb_output
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Head of the job order
-  input  logic                                 head_valid,
-  output logic                                 head_ready,
-  input  spb_job_t                             head_job,
-  input  logic                                 head_has_frame,
-  input  logic [FRAME_W-1:0]                   head_frame,
-  input  spb_status_e                          head_status,
-  input  logic [ITER_W-1:0]                    head_iters,
-  input  spb_cause_e                           head_cause,
-  output logic                                 head_free,
-  input  spb_frame_info_t [NUM_FRAMES-1:0]     frame_info,
+  input  logic                             head_valid,
+  output logic                             head_ready,
+  input  spb_job_t                         head_job,
+  input  logic                             head_has_frame,
+  input  logic            [   FRAME_W-1:0] head_frame,
+  input  spb_status_e                      head_status,
+  input  logic            [    ITER_W-1:0] head_iters,
+  input  spb_cause_e                       head_cause,
+  output logic                             head_free,
+  input  spb_frame_info_t [NUM_FRAMES-1:0] frame_info,
 
   // Decision buffer read
-  output logic                                 db_req,
-  output logic [FRAME_W-1:0]                   db_frame,
-  output logic [DBUF_AW-1:0]                   db_addr,
-  input  logic [DBUF_BANKS-1:0][SYM_W-1:0]     db_rdata,
+  output logic                             db_req,
+  output logic [   FRAME_W-1:0]            db_frame,
+  output logic [   DBUF_AW-1:0]            db_addr,
+  input  logic [DBUF_BANKS-1:0][SYM_W-1:0] db_rdata,
 
   // Result record
-  output logic                                 res_valid,
-  input  logic                                 res_ready,
-  output spb_job_t                             res_job,
-  output spb_status_e                          res_status,
-  output logic [ITER_W-1:0]                    res_iters,
-  output spb_cause_e                           res_cause,
-  output logic [LLR_CNT_W-1:0]                 res_info_bits,
+  output logic                        res_valid,
+  input  logic                        res_ready,
+  output spb_job_t                    res_job,
+  output spb_status_e                 res_status,
+  output logic        [   ITER_W-1:0] res_iters,
+  output spb_cause_e                  res_cause,
+  output logic        [LLR_CNT_W-1:0] res_info_bits,
 
   // Information bits
-  output logic                                 bits_valid,
-  input  logic                                 bits_ready,
-  output logic [AXIS_DW-1:0]                   bits_data,
-  output logic                                 bits_last
+  output logic               bits_valid,
+  input  logic               bits_ready,
+  output logic [AXIS_DW-1:0] bits_data,
+  output logic               bits_last
 );
 
-  localparam int ACC_W  = 2 * AXIS_DW;
+  localparam int ACC_W = 2 * AXIS_DW;
   localparam int FILL_W = $clog2(ACC_W);
 
   localparam logic [FIELD_M_W-1:0] M_GF256 = FIELD_M_W'(8);
-  localparam logic [FILL_W-1:0]    BEAT    = FILL_W'(AXIS_DW);
-  localparam logic [LLR_CNT_W-1:0] BEAT_BITS  = LLR_CNT_W'(AXIS_DW);
-  localparam logic [COL_W-1:0]     GROUP_COLS = COL_W'(DBUF_BANKS);
+  localparam logic [FILL_W-1:0] BEAT = FILL_W'(AXIS_DW);
+  localparam logic [LLR_CNT_W-1:0] BEAT_BITS = LLR_CNT_W'(AXIS_DW);
+  localparam logic [COL_W-1:0] GROUP_COLS = COL_W'(DBUF_BANKS);
 
   typedef enum logic [1:0] {
     OUT_IDLE   = 2'd0,
@@ -125,9 +125,9 @@ module spb_output
       col = {group_q - 1'b1, DBUF_BANK_W'(unsigned'(b))};
       sym = (col < k_q) ? db_rdata[b] : '0;
       if (gf256_q) begin
-        group_bits[b*SYM_W +: SYM_W] = sym;
+        group_bits[b*SYM_W+:SYM_W] = sym;
       end else begin
-        group_bits[b*(SYM_W-2) +: SYM_W-2] = sym[SYM_W-3:0];
+        group_bits[b*(SYM_W-2)+:SYM_W-2] = sym[SYM_W-3:0];
       end
     end
     group_width = gf256_q ? FILL_W'(DBUF_BANKS * SYM_W) : FILL_W'(DBUF_BANKS * (SYM_W - 2));

@@ -6,8 +6,8 @@ module spb_page_alloc
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Allocation in job order
   input  logic                  alloc_valid,
@@ -16,8 +16,8 @@ module spb_page_alloc
   output logic [MSG_PAGE_W-1:0] alloc_base,
 
   // Release in job order
-  input  logic                  free_valid,
-  input  logic [PAGE_CNT_W-1:0] free_pages
+  input logic                  free_valid,
+  input logic [PAGE_CNT_W-1:0] free_pages
 );
 
   localparam logic [PAGE_CNT_W-1:0] ALL_PAGES = PAGE_CNT_W'(MSG_PAGES);
@@ -39,9 +39,7 @@ module spb_page_alloc
       if (alloc_fire) begin
         next_q <= next_q + alloc_pages[MSG_PAGE_W-1:0];
       end
-      free_q <= free_q
-              - (alloc_fire ? alloc_pages : '0)
-              + (free_valid ? free_pages : '0);
+      free_q <= free_q - (alloc_fire ? alloc_pages : '0) + (free_valid ? free_pages : '0);
     end
   end
 

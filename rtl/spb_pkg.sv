@@ -7,77 +7,77 @@ package spb_pkg;
   // ---------------------------------------------------------------------------
   // Block sizes
   // ---------------------------------------------------------------------------
-  localparam int NUM_LANES      = 8;     // FB units, rows per layer at most
-  localparam int NM_MAX         = 32;    // largest n_m
-  localparam int NM_MIN         = 8;
-  localparam int N_MAX          = 682;   // symbols per codeword
-  localparam int CODE_BITS_MAX  = 4096;  // N.m at most
-  localparam int M_MAX          = 512;   // rows per profile
-  localparam int L_MAX          = 512;   // layers per profile
-  localparam int E_MAX          = 2728;  // edges per profile copy
-  localparam int ROW_DEG_MIN    = 2;
-  localparam int ROW_DEG_MAX    = 12;
-  localparam int COL_DEG_MAX    = 4;
-  localparam int NUM_SLOTS      = 8;
-  localparam int NUM_COPIES     = 2 * NUM_SLOTS;
-  localparam int NUM_HARQ       = 16;
-  localparam int NUM_RINGS      = 4;
-  localparam int DEP_DEPTH      = 4;     // hazard mask span, layers of a frame in flight
-  localparam int FORMER_LANES   = 8;
-  localparam int VN_PER_LANE    = 4;
-  localparam int ECN_PER_LANE   = 6;
+  localparam int NUM_LANES = 8;  // FB units, rows per layer at most
+  localparam int NM_MAX = 32;  // largest n_m
+  localparam int NM_MIN = 8;
+  localparam int N_MAX = 682;  // symbols per codeword
+  localparam int CODE_BITS_MAX = 4096;  // N.m at most
+  localparam int M_MAX = 512;  // rows per profile
+  localparam int L_MAX = 512;  // layers per profile
+  localparam int E_MAX = 2728;  // edges per profile copy
+  localparam int ROW_DEG_MIN = 2;
+  localparam int ROW_DEG_MAX = 12;
+  localparam int COL_DEG_MAX = 4;
+  localparam int NUM_SLOTS = 8;
+  localparam int NUM_COPIES = 2 * NUM_SLOTS;
+  localparam int NUM_HARQ = 16;
+  localparam int NUM_RINGS = 4;
+  localparam int DEP_DEPTH = 4;  // hazard mask span, layers of a frame in flight
+  localparam int FORMER_LANES = 8;
+  localparam int VN_PER_LANE = 4;
+  localparam int ECN_PER_LANE = 6;
   localparam int ITER_LIMIT_MAX = 63;
-  localparam int NUM_DEC_SLOTS  = 2;     // frames decoding at once
+  localparam int NUM_DEC_SLOTS = 2;  // frames decoding at once
 
   // ---------------------------------------------------------------------------
   // Field widths
   // ---------------------------------------------------------------------------
-  localparam int SYM_W      = 8;
-  localparam int COST_W     = 7;
-  localparam int COST_MAX   = (1 << COST_W) - 1;
-  localparam int SUM_W      = COST_W + 1;            // sum of two costs
-  localparam int ENTRY_W    = SYM_W + COST_W;
-  localparam int POLY_W     = 9;
-  localparam int FIELD_M_W  = 4;
-  localparam int COL_W      = 10;
-  localparam int ROW_W      = 10;                    // row count 0..M_MAX
-  localparam int LAYER_W    = 10;                    // layer count 0..L_MAX
-  localparam int EDGE_W     = 12;
+  localparam int SYM_W = 8;
+  localparam int COST_W = 7;
+  localparam int COST_MAX = (1 << COST_W) - 1;
+  localparam int SUM_W = COST_W + 1;  // sum of two costs
+  localparam int ENTRY_W = SYM_W + COST_W;
+  localparam int POLY_W = 9;
+  localparam int FIELD_M_W = 4;
+  localparam int COL_W = 10;
+  localparam int ROW_W = 10;  // row count 0..M_MAX
+  localparam int LAYER_W = 10;  // layer count 0..L_MAX
+  localparam int EDGE_W = 12;
   localparam int EDGE_CNT_W = 12;
-  localparam int NM_W       = 6;
-  localparam int BUDGET_W   = 7;
-  localparam int ITER_W     = 6;
-  localparam int SLOT_W     = 3;
-  localparam int COPY_W     = 4;                     // {slot, copy bit}
-  localparam int GEN_W      = 8;
-  localparam int REF_W      = 8;
-  localparam int TAG_W      = 16;
-  localparam int SEQ_W      = 16;
-  localparam int HARQ_W     = 4;
-  localparam int RV_W       = 2;
-  localparam int RING_W     = 2;
-  localparam int LLR_W      = 8;
-  localparam int DEG_W      = 4;                     // row degree 0..12
-  localparam int CWT_W      = 3;                     // column weight 0..4
-  localparam int CAUSE_W    = 4;
+  localparam int NM_W = 6;
+  localparam int BUDGET_W = 7;
+  localparam int ITER_W = 6;
+  localparam int SLOT_W = 3;
+  localparam int COPY_W = 4;  // {slot, copy bit}
+  localparam int GEN_W = 8;
+  localparam int REF_W = 8;
+  localparam int TAG_W = 16;
+  localparam int SEQ_W = 16;
+  localparam int HARQ_W = 4;
+  localparam int RV_W = 2;
+  localparam int RING_W = 2;
+  localparam int LLR_W = 8;
+  localparam int DEG_W = 4;  // row degree 0..12
+  localparam int CWT_W = 3;  // column weight 0..4
+  localparam int CAUSE_W = 4;
 
   // ---------------------------------------------------------------------------
   // Profile edge table: one RAM per copy, eight 32-bit entries per word
   // ---------------------------------------------------------------------------
-  localparam int EDGE_ENTRY_W     = 32;
-  localparam int ETAB_WORD_W      = 256;
-  localparam int EDGES_PER_WORD   = ETAB_WORD_W / EDGE_ENTRY_W;
-  localparam int ETAB_DEPTH       = 384;
-  localparam int ETAB_AW          = 9;
-  localparam int ETAB_EDGE_WORDS  = (E_MAX + EDGES_PER_WORD - 1) / EDGES_PER_WORD;  // 341
+  localparam int EDGE_ENTRY_W = 32;
+  localparam int ETAB_WORD_W = 256;
+  localparam int EDGES_PER_WORD = ETAB_WORD_W / EDGE_ENTRY_W;
+  localparam int ETAB_DEPTH = 384;
+  localparam int ETAB_AW = 9;
+  localparam int ETAB_EDGE_WORDS = (E_MAX + EDGES_PER_WORD - 1) / EDGES_PER_WORD;  // 341
 
   // Derived words behind the edges
-  localparam int CWT_PER_WORD     = ETAB_WORD_W / 2;                  // 2-bit weight-1 codes
-  localparam int ETAB_CWT_BASE    = 344;
-  localparam int ETAB_CWT_WORDS   = (N_MAX + CWT_PER_WORD - 1) / CWT_PER_WORD;        // 6
-  localparam int MASKS_PER_WORD   = ETAB_WORD_W / DEP_DEPTH;          // 64 layers
-  localparam int ETAB_MASK_BASE   = 352;
-  localparam int ETAB_MASK_WORDS  = L_MAX / MASKS_PER_WORD;            // 8
+  localparam int CWT_PER_WORD = ETAB_WORD_W / 2;  // 2-bit weight-1 codes
+  localparam int ETAB_CWT_BASE = 344;
+  localparam int ETAB_CWT_WORDS = (N_MAX + CWT_PER_WORD - 1) / CWT_PER_WORD;  // 6
+  localparam int MASKS_PER_WORD = ETAB_WORD_W / DEP_DEPTH;  // 64 layers
+  localparam int ETAB_MASK_BASE = 352;
+  localparam int ETAB_MASK_WORDS = L_MAX / MASKS_PER_WORD;  // 8
 
   typedef struct packed {
     logic [EDGE_W-1:0] link;        // next edge of the same column, derived
@@ -87,7 +87,7 @@ package spb_pkg;
     logic [COL_W-1:0]  col;
   } spb_edge_t;
 
-  localparam int EDGE_SW_BITS = COL_W + SYM_W + 2;     // bits 19:0 written by software
+  localparam int EDGE_SW_BITS = COL_W + SYM_W + 2;  // bits 19:0 written by software
 
   typedef logic [ETAB_WORD_W-1:0] spb_etab_word_t;
 
@@ -164,17 +164,17 @@ package spb_pkg;
   // ---------------------------------------------------------------------------
   // Message memory
   // ---------------------------------------------------------------------------
-  localparam int MSG_WORD_W       = 256;
+  localparam int MSG_WORD_W = 256;
   localparam int ENTRIES_PER_WORD = 16;
-  localparam int MSG_BANKS        = 8;
-  localparam int MSG_BANK_DEPTH   = 1024;
-  localparam int MSG_WORDS        = MSG_BANKS * MSG_BANK_DEPTH;    // 8,192
-  localparam int MSG_AW           = 13;
-  localparam int MSG_BANK_AW      = 10;
-  localparam int MSG_PAGE_WORDS   = 256;
-  localparam int MSG_PAGES        = MSG_WORDS / MSG_PAGE_WORDS;    // 32
-  localparam int MSG_PAGE_W       = 5;
-  localparam int MSG_FRAME_PAGES  = 27;                            // (682 + 2,728).2 words
+  localparam int MSG_BANKS = 8;
+  localparam int MSG_BANK_DEPTH = 1024;
+  localparam int MSG_WORDS = MSG_BANKS * MSG_BANK_DEPTH;  // 8,192
+  localparam int MSG_AW = 13;
+  localparam int MSG_BANK_AW = 10;
+  localparam int MSG_PAGE_WORDS = 256;
+  localparam int MSG_PAGES = MSG_WORDS / MSG_PAGE_WORDS;  // 32
+  localparam int MSG_PAGE_W = 5;
+  localparam int MSG_FRAME_PAGES = 27;  // (682 + 2,728).2 words
 
   typedef logic [MSG_WORD_W-1:0] spb_msg_word_t;
 
@@ -200,7 +200,7 @@ package spb_pkg;
 
   // Frames in the core: staging, two decoding, output
   localparam int NUM_FRAMES = 4;
-  localparam int FRAME_W    = 2;
+  localparam int FRAME_W = 2;
 
   // Position of one edge in the layer pipeline
   typedef struct packed {
@@ -277,48 +277,48 @@ package spb_pkg;
   // ---------------------------------------------------------------------------
   localparam int APB_AW = 12;
 
-  localparam logic [APB_AW-1:0] REG_ID            = 12'h000;
-  localparam logic [APB_AW-1:0] REG_VERSION       = 12'h004;
-  localparam logic [APB_AW-1:0] REG_CTRL          = 12'h008;
-  localparam logic [APB_AW-1:0] REG_STATUS        = 12'h00C;
-  localparam logic [APB_AW-1:0] REG_IRQ_STATUS    = 12'h010;
-  localparam logic [APB_AW-1:0] REG_IRQ_ENABLE    = 12'h014;
-  localparam logic [APB_AW-1:0] REG_SHADOW_FREE   = 12'h018;
+  localparam logic [APB_AW-1:0] REG_ID = 12'h000;
+  localparam logic [APB_AW-1:0] REG_VERSION = 12'h004;
+  localparam logic [APB_AW-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_AW-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_AW-1:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [APB_AW-1:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_AW-1:0] REG_SHADOW_FREE = 12'h018;
   localparam logic [APB_AW-1:0] REG_VALIDATE_DONE = 12'h01C;
-  localparam logic [APB_AW-1:0] REG_ABORT         = 12'h020;
-  localparam logic [APB_AW-1:0] REG_ACCEPTED      = 12'h024;
-  localparam logic [APB_AW-1:0] REG_COMPLETED     = 12'h028;
-  localparam logic [APB_AW-1:0] REG_ERROR_INFO    = 12'h02C;
+  localparam logic [APB_AW-1:0] REG_ABORT = 12'h020;
+  localparam logic [APB_AW-1:0] REG_ACCEPTED = 12'h024;
+  localparam logic [APB_AW-1:0] REG_COMPLETED = 12'h028;
+  localparam logic [APB_AW-1:0] REG_ERROR_INFO = 12'h02C;
 
-  localparam logic [APB_AW-1:0] REG_SLOT_BASE     = 12'h100;
-  localparam int                SLOT_STRIDE       = 'h40;
-  localparam logic [5:0] SLOT_CMD       = 6'h00;
-  localparam logic [5:0] SLOT_STATUS    = 6'h04;
-  localparam logic [5:0] SLOT_REFCNT    = 6'h08;
-  localparam logic [5:0] SLOT_FIELD     = 6'h0C;
-  localparam logic [5:0] SLOT_SIZE      = 6'h10;
-  localparam logic [5:0] SLOT_DECODE    = 6'h14;
-  localparam logic [5:0] SLOT_PUNCT01   = 6'h18;
-  localparam logic [5:0] SLOT_PUNCT23   = 6'h1C;
-  localparam logic [5:0] SLOT_EDGES     = 6'h20;
-  localparam logic [5:0] SLOT_EDGE_PTR  = 6'h24;
+  localparam logic [APB_AW-1:0] REG_SLOT_BASE = 12'h100;
+  localparam int SLOT_STRIDE = 'h40;
+  localparam logic [5:0] SLOT_CMD = 6'h00;
+  localparam logic [5:0] SLOT_STATUS = 6'h04;
+  localparam logic [5:0] SLOT_REFCNT = 6'h08;
+  localparam logic [5:0] SLOT_FIELD = 6'h0C;
+  localparam logic [5:0] SLOT_SIZE = 6'h10;
+  localparam logic [5:0] SLOT_DECODE = 6'h14;
+  localparam logic [5:0] SLOT_PUNCT01 = 6'h18;
+  localparam logic [5:0] SLOT_PUNCT23 = 6'h1C;
+  localparam logic [5:0] SLOT_EDGES = 6'h20;
+  localparam logic [5:0] SLOT_EDGE_PTR = 6'h24;
   localparam logic [5:0] SLOT_EDGE_DATA = 6'h28;
-  localparam logic [5:0] SLOT_LAYERS    = 6'h2C;
+  localparam logic [5:0] SLOT_LAYERS = 6'h2C;
 
-  localparam logic [APB_AW-1:0] REG_RING_BASE     = 12'h400;
-  localparam int                RING_STRIDE       = 'h40;
+  localparam logic [APB_AW-1:0] REG_RING_BASE = 12'h400;
+  localparam int RING_STRIDE = 'h40;
   localparam logic [5:0] RING_SQ_BASE_LO = 6'h00;
   localparam logic [5:0] RING_SQ_BASE_HI = 6'h04;
-  localparam logic [5:0] RING_SQ_SIZE    = 6'h08;
-  localparam logic [5:0] RING_SQ_TAIL    = 6'h0C;
-  localparam logic [5:0] RING_SQ_HEAD    = 6'h10;
+  localparam logic [5:0] RING_SQ_SIZE = 6'h08;
+  localparam logic [5:0] RING_SQ_TAIL = 6'h0C;
+  localparam logic [5:0] RING_SQ_HEAD = 6'h10;
   localparam logic [5:0] RING_CQ_BASE_LO = 6'h14;
   localparam logic [5:0] RING_CQ_BASE_HI = 6'h18;
-  localparam logic [5:0] RING_CQ_SIZE    = 6'h1C;
-  localparam logic [5:0] RING_CQ_HEAD    = 6'h20;
-  localparam logic [5:0] RING_CQ_TAIL    = 6'h24;
-  localparam logic [5:0] RING_CTRL       = 6'h28;
-  localparam logic [5:0] RING_STATUS     = 6'h2C;
+  localparam logic [5:0] RING_CQ_SIZE = 6'h1C;
+  localparam logic [5:0] RING_CQ_HEAD = 6'h20;
+  localparam logic [5:0] RING_CQ_TAIL = 6'h24;
+  localparam logic [5:0] RING_CTRL = 6'h28;
+  localparam logic [5:0] RING_STATUS = 6'h2C;
 
   // Internal register bus from spb_regs to the units that own registers. A request
   // is held until the response handshake; responses may take several cycles.
@@ -335,32 +335,32 @@ package spb_pkg;
     logic              err;     // complete with PSLVERR
   } spb_rbus_rsp_t;
 
-  localparam int NUM_ETAB_PORTS = 3;   // scheduler frame slots 0 and 1, encoder
-  localparam int NUM_REL_PORTS  = 2;   // decoder core, encoder
+  localparam int NUM_ETAB_PORTS = 3;  // scheduler frame slots 0 and 1, encoder
+  localparam int NUM_REL_PORTS = 2;  // decoder core, encoder
 
-  localparam logic [31:0] SPB_ID_VALUE      = 32'h5350_4231;
+  localparam logic [31:0] SPB_ID_VALUE = 32'h5350_4231;
   localparam logic [15:0] SPB_VERSION_VALUE = 16'h0100;
 
   // Interrupt causes (bit positions of IRQ_STATUS)
-  localparam int IRQ_COMPLETION    = 0;
-  localparam int IRQ_SHADOW_FREE   = 1;
+  localparam int IRQ_COMPLETION = 0;
+  localparam int IRQ_SHADOW_FREE = 1;
   localparam int IRQ_VALIDATE_DONE = 2;
-  localparam int IRQ_DESC_ERROR    = 3;
-  localparam int IRQ_CPL_ERROR     = 4;
-  localparam int IRQ_BURST_ERROR   = 5;
-  localparam int IRQ_DATA_ERROR    = 6;
-  localparam int IRQ_W             = 7;
+  localparam int IRQ_DESC_ERROR = 3;
+  localparam int IRQ_CPL_ERROR = 4;
+  localparam int IRQ_BURST_ERROR = 5;
+  localparam int IRQ_DATA_ERROR = 6;
+  localparam int IRQ_W = 7;
 
   // ---------------------------------------------------------------------------
   // Offload descriptor and completion record
   // ---------------------------------------------------------------------------
-  localparam int AXI_AW        = 40;
-  localparam int AXI_DW        = 128;
-  localparam int AXI_IDW       = 4;
-  localparam int DESC_BYTES    = 32;
-  localparam int CPL_BYTES     = 16;
+  localparam int AXI_AW = 40;
+  localparam int AXI_DW = 128;
+  localparam int AXI_IDW = 4;
+  localparam int DESC_BYTES = 32;
+  localparam int CPL_BYTES = 16;
   localparam int RING_LOG2_MAX = 12;
-  localparam int CQ_DEPTH      = 16;   // jobs one ring may have in flight
+  localparam int CQ_DEPTH = 16;  // jobs one ring may have in flight
 
   typedef struct packed {
     logic [23:0]         harq_addr_hi_rsvd;
@@ -402,10 +402,10 @@ package spb_pkg;
   // ---------------------------------------------------------------------------
   // Inline streams
   // ---------------------------------------------------------------------------
-  localparam int AXIS_DW        = 64;
-  localparam int AXIS_USER_W    = 48;
-  localparam int LLRS_PER_BEAT  = AXIS_DW / LLR_W;
-  localparam int LLR_CNT_W      = 13;
+  localparam int AXIS_DW = 64;
+  localparam int AXIS_USER_W = 48;
+  localparam int LLRS_PER_BEAT = AXIS_DW / LLR_W;
+  localparam int LLR_CNT_W = 13;
 
   typedef struct packed {
     logic [8:0]            rsvd;

@@ -5,35 +5,35 @@
 module spb_prof_etab
   import spb_pkg::*;
 (
-  input  logic                                      clk,
-  input  logic                                      rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Validation channel
-  input  logic                                      val_req,
-  input  logic                                      val_we,
-  input  logic [COPY_W-1:0]                         val_copy,
-  input  logic [ETAB_AW-1:0]                        val_addr,
-  input  spb_etab_word_t                            val_wdata,
-  output spb_etab_word_t                            val_rdata,
+  input  logic                         val_req,
+  input  logic                         val_we,
+  input  logic           [ COPY_W-1:0] val_copy,
+  input  logic           [ETAB_AW-1:0] val_addr,
+  input  spb_etab_word_t               val_wdata,
+  output spb_etab_word_t               val_rdata,
 
   // Register channel
-  input  logic                                      reg_req,
-  input  logic                                      reg_we,
-  input  logic [COPY_W-1:0]                         reg_copy,
-  input  logic [ETAB_AW-1:0]                        reg_addr,
-  input  spb_etab_word_t                            reg_wdata,
-  output spb_etab_word_t                            reg_rdata,
+  input  logic                         reg_req,
+  input  logic                         reg_we,
+  input  logic           [ COPY_W-1:0] reg_copy,
+  input  logic           [ETAB_AW-1:0] reg_addr,
+  input  spb_etab_word_t               reg_wdata,
+  output spb_etab_word_t               reg_rdata,
 
   // Copies held by the two channels, closed to the read ports
-  input  logic [NUM_COPIES-1:0]                     copy_owned,
+  input logic [NUM_COPIES-1:0] copy_owned,
 
   // Read ports
-  input  logic [NUM_ETAB_PORTS-1:0]                 et_req_valid,
-  output logic [NUM_ETAB_PORTS-1:0]                 et_req_ready,
-  input  logic [NUM_ETAB_PORTS-1:0][COPY_W-1:0]     et_req_copy,
-  input  logic [NUM_ETAB_PORTS-1:0][ETAB_AW-1:0]    et_req_addr,
-  output logic [NUM_ETAB_PORTS-1:0]                 et_rsp_valid,
-  output spb_etab_word_t [NUM_ETAB_PORTS-1:0]       et_rsp_data
+  input  logic           [NUM_ETAB_PORTS-1:0]              et_req_valid,
+  output logic           [NUM_ETAB_PORTS-1:0]              et_req_ready,
+  input  logic           [NUM_ETAB_PORTS-1:0][ COPY_W-1:0] et_req_copy,
+  input  logic           [NUM_ETAB_PORTS-1:0][ETAB_AW-1:0] et_req_addr,
+  output logic           [NUM_ETAB_PORTS-1:0]              et_rsp_valid,
+  output spb_etab_word_t [NUM_ETAB_PORTS-1:0]              et_rsp_data
 );
 
   localparam int PORT_W = $clog2(NUM_ETAB_PORTS);

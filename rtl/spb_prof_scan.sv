@@ -7,59 +7,59 @@ module spb_prof_scan
 #(
   localparam int COL_AW = $clog2(N_MAX)
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Profile under validation
-  input  logic                          clear,
-  input  logic                          run,
-  input  logic                          gf256,
-  input  logic [COL_W-1:0]              n,
-  input  logic [COL_W-1:0]              k,
-  input  logic [ROW_W-1:0]              mrows,
+  input logic             clear,
+  input logic             run,
+  input logic             gf256,
+  input logic [COL_W-1:0] n,
+  input logic [COL_W-1:0] k,
+  input logic [ROW_W-1:0] mrows,
 
   // Edge stream, cyclic over the table
-  input  logic                          edge_valid,
-  input  logic [EDGE_SW_BITS-1:0]       edge_in,
-  input  logic [EDGE_W-1:0]             edge_index,
-  input  logic                          edge_last,
+  input logic                    edge_valid,
+  input logic [EDGE_SW_BITS-1:0] edge_in,
+  input logic [      EDGE_W-1:0] edge_index,
+  input logic                    edge_last,
 
   // Results
-  output logic                          stop,
-  output logic                          fail_col,
-  output logic                          fail_coef,
-  output logic                          fail_row_weight,
-  output logic                          fail_row_count,
-  output logic                          fail_layer,
-  output logic                          fail_shared,
-  output logic                          fail_pivot,
-  output logic [EDGE_CNT_W-1:0]         layers,
+  output logic                           stop,
+  output logic                           fail_col,
+  output logic                           fail_coef,
+  output logic                           fail_row_weight,
+  output logic                           fail_row_count,
+  output logic                           fail_layer,
+  output logic                           fail_shared,
+  output logic                           fail_pivot,
+  output logic [         EDGE_CNT_W-1:0] layers,
   output logic [DEP_DEPTH*DEP_DEPTH-1:0] head_mask,
 
   // Mask word of the first pass, written in the next cycle
-  output logic                          mask_write,
-  output logic [2:0]                    mask_index,
-  output spb_etab_word_t                mask_word,
+  output logic                 mask_write,
+  output logic           [2:0] mask_index,
+  output spb_etab_word_t       mask_word,
 
   // First edge of a column
-  output logic                          first_write,
-  output logic [COL_AW-1:0]             first_col,
-  output logic [EDGE_W-1:0]             first_index,
+  output logic              first_write,
+  output logic [COL_AW-1:0] first_col,
+  output logic [EDGE_W-1:0] first_index,
 
   // Column weight word
-  input  logic [2:0]                    fill_index,
-  input  logic [COL_W:0]                fill_cols,
-  output spb_etab_word_t                fill_word,
-  output logic                          fill_bad,
+  input  logic           [    2:0] fill_index,
+  input  logic           [COL_W:0] fill_cols,
+  output spb_etab_word_t           fill_word,
+  output logic                     fill_bad,
 
   // Columns seen by the link walk
-  input  logic                          seen_clear,
-  input  logic                          seen_set,
-  input  logic [COL_AW-1:0]             seen_col,
-  output logic                          seen
+  input  logic              seen_clear,
+  input  logic              seen_set,
+  input  logic [COL_AW-1:0] seen_col,
+  output logic              seen
 );
 
-  localparam int PIVOT_W     = $clog2(M_MAX);
+  localparam int PIVOT_W = $clog2(M_MAX);
   localparam int MASK_WORD_W = $clog2(MASKS_PER_WORD);
 
   // Entry bits written by software
@@ -504,7 +504,7 @@ module spb_prof_scan
       if (fill_index == 3'(unsigned'(w))) begin
         for (int j = 0; j < CWT_PER_WORD; j++) begin
           if (w * CWT_PER_WORD + j < N_MAX) begin
-            fill_weights[j] = weight_q[w * CWT_PER_WORD + j];
+            fill_weights[j] = weight_q[w*CWT_PER_WORD+j];
           end
         end
       end
@@ -514,7 +514,7 @@ module spb_prof_scan
     fill_bad  = 1'b0;
     for (int j = 0; j < CWT_PER_WORD; j++) begin
       if (fill_cols > (COL_W + 1)'(unsigned'(j))) begin
-        fill_word[2*j +: 2] = 2'(fill_weights[j] - CWT_W'(1'b1));
+        fill_word[2*j+:2] = 2'(fill_weights[j] - CWT_W'(1'b1));
         if (fill_weights[j] == '0 || fill_weights[j] > CWT_W'(unsigned'(COL_DEG_MAX))) begin
           fill_bad = 1'b1;
         end

@@ -5,40 +5,40 @@
 module spb_prof_validate
   import spb_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Command and the header of the copy
-  input  logic                    start,
-  input  logic [FIELD_M_W-1:0]    hdr_m,
-  input  logic [POLY_W-1:0]       hdr_poly,
-  input  logic [COL_W-1:0]        hdr_n,
-  input  logic [ROW_W-1:0]        hdr_mrows,
-  input  logic [NM_W-1:0]         hdr_nm,
-  input  logic [BUDGET_W-1:0]     hdr_budget,
-  input  logic [ITER_W-1:0]       hdr_iter_limit,
-  input  logic [3:0][COL_W-1:0]   hdr_punct,
-  input  logic [EDGE_CNT_W-1:0]   hdr_edges,
-  input  logic                    hdr_encodable,
-  output logic                    done,
-  output spb_prof_cause_e         done_cause,
-  output spb_prof_derived_t       done_derived,
+  input  logic                                          start,
+  input  logic              [ FIELD_M_W-1:0]            hdr_m,
+  input  logic              [    POLY_W-1:0]            hdr_poly,
+  input  logic              [     COL_W-1:0]            hdr_n,
+  input  logic              [     ROW_W-1:0]            hdr_mrows,
+  input  logic              [      NM_W-1:0]            hdr_nm,
+  input  logic              [  BUDGET_W-1:0]            hdr_budget,
+  input  logic              [    ITER_W-1:0]            hdr_iter_limit,
+  input  logic              [           3:0][COL_W-1:0] hdr_punct,
+  input  logic              [EDGE_CNT_W-1:0]            hdr_edges,
+  input  logic                                          hdr_encodable,
+  output logic                                          done,
+  output spb_prof_cause_e                               done_cause,
+  output spb_prof_derived_t                             done_derived,
 
   // Edge table of the copy under validation
-  output logic                    ram_req,
-  output logic                    ram_we,
-  output logic [ETAB_AW-1:0]      ram_addr,
-  output spb_etab_word_t          ram_wdata,
-  input  spb_etab_word_t          ram_rdata
+  output logic                         ram_req,
+  output logic                         ram_we,
+  output logic           [ETAB_AW-1:0] ram_addr,
+  output spb_etab_word_t               ram_wdata,
+  input  spb_etab_word_t               ram_rdata
 );
 
-  localparam int LANE_W      = $clog2(EDGES_PER_WORD);
-  localparam int COL_AW      = $clog2(N_MAX);
-  localparam int FILL_W      = 4;
-  localparam int FILL_WORDS  = ETAB_CWT_WORDS + ETAB_MASK_WORDS;
+  localparam int LANE_W = $clog2(EDGES_PER_WORD);
+  localparam int COL_AW = $clog2(N_MAX);
+  localparam int FILL_W = 4;
+  localparam int FILL_WORDS = ETAB_CWT_WORDS + ETAB_MASK_WORDS;
   localparam int POLY_STEP_W = SYM_W;
-  localparam int M_SMALL     = 6;
-  localparam int M_LARGE     = 8;
+  localparam int M_SMALL = 6;
+  localparam int M_LARGE = 8;
   localparam int MASK_WORD_W = $clog2(MASKS_PER_WORD);
 
   typedef logic [EDGES_PER_WORD-1:0][EDGE_ENTRY_W-1:0] etab_entries_t;
@@ -428,8 +428,7 @@ module spb_prof_validate
     ram_addr  = read_word_q;
     ram_wdata = spb_etab_word_t'(word_q);
     case (state_q)
-      V_SCAN,
-      V_DRAIN: begin
+      V_SCAN, V_DRAIN: begin
         if (mask_write) begin
           ram_req   = 1'b1;
           ram_we    = 1'b1;
@@ -465,13 +464,7 @@ module spb_prof_validate
         ram_we   = 1'b1;
         ram_addr = link_word_q;
       end
-      V_IDLE,
-      V_HEADER,
-      V_POLY,
-      V_LINK_LOAD,
-      V_LINK_COL,
-      V_LINK_UPDATE,
-      V_DONE: begin
+      V_IDLE, V_HEADER, V_POLY, V_LINK_LOAD, V_LINK_COL, V_LINK_UPDATE, V_DONE: begin
       end
       default: begin
       end

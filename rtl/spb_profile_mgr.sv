@@ -5,48 +5,48 @@
 module spb_profile_mgr
   import spb_pkg::*;
 (
-  input  logic                                      clk,
-  input  logic                                      rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Register bus
-  input  spb_rbus_req_t                             rbus_req,
-  output spb_rbus_rsp_t                             rbus_rsp,
+  input  spb_rbus_req_t rbus_req,
+  output spb_rbus_rsp_t rbus_rsp,
 
   // Job acceptance
-  input  logic                                      acc_valid,
-  output logic                                      acc_ready,
-  input  logic [SLOT_W-1:0]                         acc_slot,
-  input  spb_op_e                                   acc_op,
-  output logic [COPY_W-1:0]                         acc_copy,
-  output logic [GEN_W-1:0]                          acc_gen,
-  output spb_prof_hdr_t                             acc_hdr,
-  output spb_prof_derived_t                         acc_derived,
-  output logic                                      acc_ok,
-  output spb_cause_e                                acc_cause,
+  input  logic                           acc_valid,
+  output logic                           acc_ready,
+  input  logic              [SLOT_W-1:0] acc_slot,
+  input  spb_op_e                        acc_op,
+  output logic              [COPY_W-1:0] acc_copy,
+  output logic              [ GEN_W-1:0] acc_gen,
+  output spb_prof_hdr_t                  acc_hdr,
+  output spb_prof_derived_t              acc_derived,
+  output logic                           acc_ok,
+  output spb_cause_e                     acc_cause,
 
   // Reference release
-  input  logic [NUM_REL_PORTS-1:0]                  rel_valid,
-  input  logic [NUM_REL_PORTS-1:0][COPY_W-1:0]      rel_copy,
+  input logic [NUM_REL_PORTS-1:0]             rel_valid,
+  input logic [NUM_REL_PORTS-1:0][COPY_W-1:0] rel_copy,
 
   // Edge-table read ports
-  input  logic [NUM_ETAB_PORTS-1:0]                 et_req_valid,
-  output logic [NUM_ETAB_PORTS-1:0]                 et_req_ready,
-  input  logic [NUM_ETAB_PORTS-1:0][COPY_W-1:0]     et_req_copy,
-  input  logic [NUM_ETAB_PORTS-1:0][ETAB_AW-1:0]    et_req_addr,
-  output logic [NUM_ETAB_PORTS-1:0]                 et_rsp_valid,
-  output spb_etab_word_t [NUM_ETAB_PORTS-1:0]       et_rsp_data,
+  input  logic           [NUM_ETAB_PORTS-1:0]              et_req_valid,
+  output logic           [NUM_ETAB_PORTS-1:0]              et_req_ready,
+  input  logic           [NUM_ETAB_PORTS-1:0][ COPY_W-1:0] et_req_copy,
+  input  logic           [NUM_ETAB_PORTS-1:0][ETAB_AW-1:0] et_req_addr,
+  output logic           [NUM_ETAB_PORTS-1:0]              et_rsp_valid,
+  output spb_etab_word_t [NUM_ETAB_PORTS-1:0]              et_rsp_data,
 
   // Events and status
-  output logic [NUM_SLOTS-1:0]                      shadow_free_evt,
-  output logic [NUM_SLOTS-1:0]                      validate_done_evt,
-  output logic                                      commit_evt,
-  output logic [SLOT_W-1:0]                         commit_evt_slot,
-  output logic [GEN_W-1:0]                          commit_evt_gen,
-  output logic                                      idle
+  output logic [NUM_SLOTS-1:0] shadow_free_evt,
+  output logic [NUM_SLOTS-1:0] validate_done_evt,
+  output logic                 commit_evt,
+  output logic [   SLOT_W-1:0] commit_evt_slot,
+  output logic [    GEN_W-1:0] commit_evt_gen,
+  output logic                 idle
 );
 
-  localparam int LANE_W     = $clog2(EDGES_PER_WORD);
-  localparam int QUEUE_W    = $clog2(NUM_SLOTS);
+  localparam int LANE_W = $clog2(EDGES_PER_WORD);
+  localparam int QUEUE_W = $clog2(NUM_SLOTS);
   localparam int EDGE_PTR_W = EDGE_CNT_W;
 
   typedef logic [EDGES_PER_WORD-1:0][EDGE_ENTRY_W-1:0] etab_entries_t;
@@ -221,7 +221,7 @@ module spb_profile_mgr
     if (edge_state_q == ED_CAPTURE) begin
       edge_word_q <= etab_entries_t'(edge_ram_rdata);
       if (rbus_req.write) begin
-        edge_word_q[edge_lane_q] <= {{(EDGE_ENTRY_W - EDGE_SW_BITS){1'b0}}, rbus_req.wdata[EDGE_SW_BITS-1:0]};
+        edge_word_q[edge_lane_q] <= {{(EDGE_ENTRY_W - EDGE_SW_BITS) {1'b0}}, rbus_req.wdata[EDGE_SW_BITS-1:0]};
       end
     end
   end
@@ -562,8 +562,8 @@ module spb_profile_mgr
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_writable_d[s] = copy_count_d[copy_of(SLOT_W'(unsigned'(s)), !slot_active_d[s])] == '0
-                        && copy_state_d[copy_of(SLOT_W'(unsigned'(s)), !slot_active_d[s])] != SHADOW_VALIDATING;
+      slot_writable_d[s] = copy_count_d[copy_of(SLOT_W'(unsigned'(s)), !slot_active_d[s])] == '0 &&
+          copy_state_d[copy_of(SLOT_W'(unsigned'(s)), !slot_active_d[s])] != SHADOW_VALIDATING;
     end
   end
 
@@ -587,7 +587,7 @@ module spb_profile_mgr
   // ---------------------------------------------------------------------------
   // Edge tables
   // ---------------------------------------------------------------------------
-  logic [NUM_COPIES-1:0]    copy_owned;
+  logic [NUM_COPIES-1:0] copy_owned;
 
   always_comb begin
     for (int c = 0; c < NUM_COPIES; c++) begin

@@ -13,14 +13,14 @@ module spb_ram #(
   input  logic             clk,
   input  logic             req,
   input  logic             we,
-  input  logic [AW-1:0]    addr,
+  input  logic [   AW-1:0] addr,
   input  logic [WIDTH-1:0] wdata,
   output logic [WIDTH-1:0] rdata
 );
 
 `ifdef SPB_SYNTH_MACROS
   localparam int REGISTER_BITS_MAX = 4096;
-  localparam bit USE_MACROS        = DEPTH * WIDTH > REGISTER_BITS_MAX;
+  localparam bit USE_MACROS = DEPTH * WIDTH > REGISTER_BITS_MAX;
 
   // ---------------------------------------------------------------------------
   // Macro choice
@@ -29,21 +29,21 @@ module spb_ram #(
   // tile costs its outline grown by the 2 um halo (um2) plus a flat charge for
   // its pins and power hookup, a heuristic that favours a few large macros over
   // many small ones of nearly the same area.
-  localparam int KINDS        = 9;
+  localparam int KINDS = 9;
   localparam int KIND_256X256 = 0;
-  localparam int KIND_64X256  = 1;
+  localparam int KIND_64X256 = 1;
   localparam int KIND_2048X39 = 2;
-  localparam int KIND_256X34  = 3;
-  localparam int KIND_256X32  = 4;
-  localparam int KIND_128X64  = 5;
-  localparam int KIND_64X28   = 6;
-  localparam int KIND_64X25   = 7;
-  localparam int KIND_64X21   = 8;
+  localparam int KIND_256X34 = 3;
+  localparam int KIND_256X32 = 4;
+  localparam int KIND_128X64 = 5;
+  localparam int KIND_64X28 = 6;
+  localparam int KIND_64X25 = 7;
+  localparam int KIND_64X21 = 8;
 
-  localparam int KIND_DEPTH [KINDS] = '{ 256,   64, 2048, 256, 256, 128,  64,  64,  64};
-  localparam int KIND_WIDTH [KINDS] = '{ 256,  256,   39,  34,  32,  64,  28,  25,  21};
-  localparam int KIND_AREA  [KINDS] = '{3278, 1892, 4151, 595, 569, 530, 186, 171, 145};
-  localparam int TILE_CHARGE        = 250;
+  localparam int KIND_DEPTH[KINDS] = '{256, 64, 2048, 256, 256, 128, 64, 64, 64};
+  localparam int KIND_WIDTH[KINDS] = '{256, 256, 39, 34, 32, 64, 28, 25, 21};
+  localparam int KIND_AREA[KINDS] = '{3278, 1892, 4151, 595, 569, 530, 186, 171, 145};
+  localparam int TILE_CHARGE = 250;
 
   function automatic int tiling_cost(input int kind);
     return ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind])
@@ -65,7 +65,7 @@ module spb_ram #(
 `endif
 
   if (!USE_MACROS) begin : g_register
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
       if (req && we) begin
@@ -82,14 +82,14 @@ module spb_ram #(
 
 `ifdef SPB_SYNTH_MACROS
   if (USE_MACROS) begin : g_macro
-    localparam int KIND       = cheapest_kind();
+    localparam int KIND = cheapest_kind();
     localparam int TILE_DEPTH = KIND_DEPTH[KIND];
     localparam int TILE_WIDTH = KIND_WIDTH[KIND];
-    localparam int TILE_AW    = $clog2(TILE_DEPTH);
-    localparam int ROWS       = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int COLUMNS    = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int ROW_W      = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int PADDED_W   = COLUMNS * TILE_WIDTH;
+    localparam int TILE_AW = $clog2(TILE_DEPTH);
+    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PADDED_W = COLUMNS * TILE_WIDTH;
 
     // -------------------------------------------------------------------------
     // Address split and read select
@@ -130,92 +130,92 @@ module spb_ram #(
         case (KIND)
           KIND_256X256: begin : g_256x256
             fakeram7_256x256 u_macro (
-              .clk     (clk),
-              .ce_in   (tile_ce),
-              .we_in   (we),
-              .addr_in (tile_addr),
-              .wd_in   (tile_wdata),
-              .rd_out  (tile_rdata)
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
             );
           end
           KIND_64X256: begin : g_64x256
             fakeram7_64x256 u_macro (
-              .clk     (clk),
-              .ce_in   (tile_ce),
-              .we_in   (we),
-              .addr_in (tile_addr),
-              .wd_in   (tile_wdata),
-              .rd_out  (tile_rdata)
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
             );
           end
           KIND_2048X39: begin : g_2048x39
             fakeram7_2048x39 u_macro (
-              .clk     (clk),
-              .ce_in   (tile_ce),
-              .we_in   (we),
-              .addr_in (tile_addr),
-              .wd_in   (tile_wdata),
-              .rd_out  (tile_rdata)
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
             );
           end
           KIND_256X34: begin : g_256x34
             fakeram7_256x34 u_macro (
-              .clk     (clk),
-              .ce_in   (tile_ce),
-              .we_in   (we),
-              .addr_in (tile_addr),
-              .wd_in   (tile_wdata),
-              .rd_out  (tile_rdata)
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
             );
           end
           KIND_256X32: begin : g_256x32
             fakeram7_256x32 u_macro (
-              .clk     (clk),
-              .ce_in   (tile_ce),
-              .we_in   (we),
-              .addr_in (tile_addr),
-              .wd_in   (tile_wdata),
-              .rd_out  (tile_rdata)
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
             );
           end
           KIND_128X64: begin : g_128x64
             fakeram7_128x64 u_macro (
-              .clk     (clk),
-              .ce_in   (tile_ce),
-              .we_in   (we),
-              .addr_in (tile_addr),
-              .wd_in   (tile_wdata),
-              .rd_out  (tile_rdata)
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
             );
           end
           KIND_64X28: begin : g_64x28
             fakeram7_64x28 u_macro (
-              .clk     (clk),
-              .ce_in   (tile_ce),
-              .we_in   (we),
-              .addr_in (tile_addr),
-              .wd_in   (tile_wdata),
-              .rd_out  (tile_rdata)
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
             );
           end
           KIND_64X25: begin : g_64x25
             fakeram7_64x25 u_macro (
-              .clk     (clk),
-              .ce_in   (tile_ce),
-              .we_in   (we),
-              .addr_in (tile_addr),
-              .wd_in   (tile_wdata),
-              .rd_out  (tile_rdata)
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
             );
           end
           KIND_64X21: begin : g_64x21
             fakeram7_64x21 u_macro (
-              .clk     (clk),
-              .ce_in   (tile_ce),
-              .we_in   (we),
-              .addr_in (tile_addr),
-              .wd_in   (tile_wdata),
-              .rd_out  (tile_rdata)
+              .clk    (clk),
+              .ce_in  (tile_ce),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata),
+              .rd_out (tile_rdata)
             );
           end
         endcase

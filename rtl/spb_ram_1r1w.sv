@@ -15,30 +15,30 @@ module spb_ram_1r1w #(
 ) (
   input  logic             clk,
   input  logic             rd_req,
-  input  logic [AW-1:0]    rd_addr,
+  input  logic [   AW-1:0] rd_addr,
   output logic [WIDTH-1:0] rd_data,
   input  logic             wr_req,
-  input  logic [AW-1:0]    wr_addr,
+  input  logic [   AW-1:0] wr_addr,
   input  logic [WIDTH-1:0] wr_data
 );
 
 `ifdef SPB_SYNTH_MACROS
   localparam int REGISTER_BITS_MAX = 4096;
-  localparam bit USE_MACROS        = DEPTH * WIDTH > REGISTER_BITS_MAX;
+  localparam bit USE_MACROS = DEPTH * WIDTH > REGISTER_BITS_MAX;
 
   // ---------------------------------------------------------------------------
   // Macro choice
   // ---------------------------------------------------------------------------
   // Same cost rule as spb_ram: tile outline with halo plus a flat charge.
-  localparam int KINDS       = 3;
+  localparam int KINDS = 3;
   localparam int KIND_128X64 = 0;
-  localparam int KIND_64X64  = 1;
-  localparam int KIND_32X46  = 2;
+  localparam int KIND_64X64 = 1;
+  localparam int KIND_32X46 = 2;
 
-  localparam int KIND_DEPTH [KINDS] = '{128,  64,  32};
-  localparam int KIND_WIDTH [KINDS] = '{ 64,  64,  46};
-  localparam int KIND_AREA  [KINDS] = '{281, 234, 102};
-  localparam int TILE_CHARGE        = 250;
+  localparam int KIND_DEPTH[KINDS] = '{128, 64, 32};
+  localparam int KIND_WIDTH[KINDS] = '{64, 64, 46};
+  localparam int KIND_AREA[KINDS] = '{281, 234, 102};
+  localparam int TILE_CHARGE = 250;
 
   function automatic int tiling_cost(input int kind);
     return ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind])
@@ -60,7 +60,7 @@ module spb_ram_1r1w #(
 `endif
 
   if (!USE_MACROS) begin : g_register
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
       if (wr_req) begin
@@ -77,14 +77,14 @@ module spb_ram_1r1w #(
 
 `ifdef SPB_SYNTH_MACROS
   if (USE_MACROS) begin : g_macro
-    localparam int KIND       = cheapest_kind();
+    localparam int KIND = cheapest_kind();
     localparam int TILE_DEPTH = KIND_DEPTH[KIND];
     localparam int TILE_WIDTH = KIND_WIDTH[KIND];
-    localparam int TILE_AW    = $clog2(TILE_DEPTH);
-    localparam int ROWS       = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int COLUMNS    = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int ROW_W      = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int PADDED_W   = COLUMNS * TILE_WIDTH;
+    localparam int TILE_AW = $clog2(TILE_DEPTH);
+    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PADDED_W = COLUMNS * TILE_WIDTH;
 
     // -------------------------------------------------------------------------
     // Address split and read select
@@ -129,41 +129,41 @@ module spb_ram_1r1w #(
         case (KIND)
           KIND_128X64: begin : g_128x64
             fakeregfile_128x64 u_macro (
-              .rclk      (clk),
-              .wclk      (clk),
-              .ren_in    (tile_ren),
-              .raddr_in  (rd_tile_addr),
-              .rdata_out (tile_rd_data),
-              .wen_in    (tile_wen),
-              .waddr_in  (wr_tile_addr),
-              .wdata_in  (tile_wr_data),
-              .wmask_in  ({TILE_WIDTH{1'b1}})
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (tile_ren),
+              .raddr_in (rd_tile_addr),
+              .rdata_out(tile_rd_data),
+              .wen_in   (tile_wen),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (tile_wr_data),
+              .wmask_in ({TILE_WIDTH{1'b1}})
             );
           end
           KIND_64X64: begin : g_64x64
             fakeregfile_64x64 u_macro (
-              .rclk      (clk),
-              .wclk      (clk),
-              .ren_in    (tile_ren),
-              .raddr_in  (rd_tile_addr),
-              .rdata_out (tile_rd_data),
-              .wen_in    (tile_wen),
-              .waddr_in  (wr_tile_addr),
-              .wdata_in  (tile_wr_data),
-              .wmask_in  ({TILE_WIDTH{1'b1}})
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (tile_ren),
+              .raddr_in (rd_tile_addr),
+              .rdata_out(tile_rd_data),
+              .wen_in   (tile_wen),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (tile_wr_data),
+              .wmask_in ({TILE_WIDTH{1'b1}})
             );
           end
           KIND_32X46: begin : g_32x46
             fakeregfile_32x46 u_macro (
-              .rclk      (clk),
-              .wclk      (clk),
-              .ren_in    (tile_ren),
-              .raddr_in  (rd_tile_addr),
-              .rdata_out (tile_rd_data),
-              .wen_in    (tile_wen),
-              .waddr_in  (wr_tile_addr),
-              .wdata_in  (tile_wr_data),
-              .wmask_in  ({TILE_WIDTH{1'b1}})
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (tile_ren),
+              .raddr_in (rd_tile_addr),
+              .rdata_out(tile_rd_data),
+              .wen_in   (tile_wen),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (tile_wr_data),
+              .wmask_in ({TILE_WIDTH{1'b1}})
             );
           end
         endcase

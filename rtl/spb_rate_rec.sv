@@ -9,19 +9,19 @@
 module spb_rate_rec
   import spb_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Job
-  input  logic                                job_valid,
-  output logic                                job_ready,
-  input  logic [COL_W-1:0]                    job_n,
-  input  logic [FIELD_M_W-1:0]                job_m,
-  input  logic [COL_W-1:0]                    job_k,
-  input  logic [COL_W-1:0]                    job_punct,
-  input  logic [LLR_CNT_W-1:0]                job_llrs,
-  input  logic                                job_new_data,
-  input  logic                                job_erase,
+  input  logic                 job_valid,
+  output logic                 job_ready,
+  input  logic [    COL_W-1:0] job_n,
+  input  logic [FIELD_M_W-1:0] job_m,
+  input  logic [    COL_W-1:0] job_k,
+  input  logic [    COL_W-1:0] job_punct,
+  input  logic [LLR_CNT_W-1:0] job_llrs,
+  input  logic                 job_new_data,
+  input  logic                 job_erase,
 
   // Transmitted LLRs
   input  logic                                tx_valid,
@@ -47,19 +47,19 @@ module spb_rate_rec
   output logic                                wb_last,
 
   // Job done
-  output logic                                done_valid,
-  input  logic                                done_ready,
-  output logic                                done_length_error
+  output logic done_valid,
+  input  logic done_ready,
+  output logic done_length_error
 );
 
-  localparam int BYTE_W    = $clog2(LLRS_PER_BEAT);
-  localparam int BEAT_W    = LLR_CNT_W - BYTE_W;
+  localparam int BYTE_W = $clog2(LLRS_PER_BEAT);
+  localparam int BEAT_W = LLR_CNT_W - BYTE_W;
   localparam logic [FIELD_M_W-1:0] FIELD_GF256 = 4'd8;
 
   typedef logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] beat_t;
-  typedef logic [LLRS_PER_BEAT-1:0]            mask_t;
-  typedef logic [LLR_CNT_W-1:0]                count_t;
-  typedef logic [BEAT_W-1:0]                   beat_idx_t;
+  typedef logic [LLRS_PER_BEAT-1:0] mask_t;
+  typedef logic [LLR_CNT_W-1:0] count_t;
+  typedef logic [BEAT_W-1:0] beat_idx_t;
 
   function automatic count_t times_m(logic [COL_W-1:0] symbols, logic gf256);
     count_t wide;
@@ -380,7 +380,7 @@ module spb_rate_rec
       if (a1_pre_q[j]) begin
         placed[j] = a1_cur_q[j];
       end else if (a1_post_q[j]) begin
-        placed[j] = window[j + LLRS_PER_BEAT - int'(a1_shift_q)];
+        placed[j] = window[j+LLRS_PER_BEAT-int'(a1_shift_q)];
       end else begin
         placed[j] = '0;
       end
@@ -412,7 +412,7 @@ module spb_rate_rec
   // Stage 3: combining
   // ---------------------------------------------------------------------------
   function automatic logic [LLR_W-1:0] read_llr(logic [LLR_W-1:0] llr);
-    return (llr == {1'b1, {(LLR_W - 1){1'b0}}}) ? {1'b1, {(LLR_W - 2){1'b0}}, 1'b1} : llr;
+    return (llr == {1'b1, {(LLR_W - 1) {1'b0}}}) ? {1'b1, {(LLR_W - 2) {1'b0}}, 1'b1} : llr;
   endfunction
 
   function automatic logic [LLR_W-1:0] add_sat(logic [LLR_W-1:0] a, logic [LLR_W-1:0] b);
@@ -445,8 +445,7 @@ module spb_rate_rec
 
   always_comb begin
     for (int j = 0; j < LLRS_PER_BEAT; j++) begin
-      combined[j] = !a2_keep_q[j] ? '0
-                  : add_sat(read_llr(a2_data_q[j]), a2_use_old_q ? read_llr(old_data[j]) : '0);
+      combined[j] = !a2_keep_q[j] ? '0 : add_sat(read_llr(a2_data_q[j]), a2_use_old_q ? read_llr(old_data[j]) : '0);
     end
   end
 

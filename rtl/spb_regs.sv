@@ -7,50 +7,50 @@ module spb_regs
 #(
   parameter bit HAS_RINGS = 1'b1
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // APB4
-  input  logic                  apb_psel,
-  input  logic                  apb_penable,
-  input  logic                  apb_pwrite,
-  input  logic [APB_AW-1:0]     apb_paddr,
-  input  logic [31:0]           apb_pwdata,
+  input  logic              apb_psel,
+  input  logic              apb_penable,
+  input  logic              apb_pwrite,
+  input  logic [APB_AW-1:0] apb_paddr,
+  input  logic [      31:0] apb_pwdata,
   // Every write writes the whole register and protection is not checked, so
   // the byte strobes and PPROT are never read.
-  input  logic [3:0]            apb_pstrb,
-  input  logic [2:0]            apb_pprot,
-  output logic                  apb_pready,
-  output logic [31:0]           apb_prdata,
-  output logic                  apb_pslverr,
+  input  logic [       3:0] apb_pstrb,
+  input  logic [       2:0] apb_pprot,
+  output logic              apb_pready,
+  output logic [      31:0] apb_prdata,
+  output logic              apb_pslverr,
 
   // Control and status
-  output logic                  ctrl_enable,
-  input  logic [7:0]            status_in_flight,
-  input  logic                  status_idle,
+  output logic       ctrl_enable,
+  input  logic [7:0] status_in_flight,
+  input  logic       status_idle,
 
   // Interrupt
-  input  logic [IRQ_W-1:0]      irq_evt,
-  input  logic [NUM_SLOTS-1:0]  shadow_free_evt,
-  input  logic [NUM_SLOTS-1:0]  validate_done_evt,
-  output logic                  irq,
+  input  logic [    IRQ_W-1:0] irq_evt,
+  input  logic [NUM_SLOTS-1:0] shadow_free_evt,
+  input  logic [NUM_SLOTS-1:0] validate_done_evt,
+  output logic                 irq,
 
   // Software abort
-  output logic                  abort_valid,
-  output logic [RING_W-1:0]     abort_ring,
-  output logic [TAG_W-1:0]      abort_tag,
+  output logic              abort_valid,
+  output logic [RING_W-1:0] abort_ring,
+  output logic [ TAG_W-1:0] abort_tag,
 
   // Counters and error capture
-  input  logic                  accepted_inc,
-  input  logic                  completed_inc,
-  input  logic                  error_info_valid,
-  input  logic [4:0]            error_info,
+  input logic       accepted_inc,
+  input logic       completed_inc,
+  input logic       error_info_valid,
+  input logic [4:0] error_info,
 
   // Register bus to the profile manager and the ring front end
-  output spb_rbus_req_t         prof_rbus_req,
-  input  spb_rbus_rsp_t         prof_rbus_rsp,
-  output spb_rbus_req_t         ring_rbus_req,
-  input  spb_rbus_rsp_t         ring_rbus_rsp
+  output spb_rbus_req_t prof_rbus_req,
+  input  spb_rbus_rsp_t prof_rbus_rsp,
+  output spb_rbus_req_t ring_rbus_req,
+  input  spb_rbus_rsp_t ring_rbus_rsp
 );
 
   typedef enum logic [1:0] {
@@ -61,8 +61,8 @@ module spb_regs
   } target_e;
 
   localparam logic [APB_AW-1:0] LOCAL_END = REG_ERROR_INFO + 12'h004;
-  localparam logic [APB_AW-1:0] SLOT_END  = REG_SLOT_BASE + APB_AW'(unsigned'(NUM_SLOTS * SLOT_STRIDE));
-  localparam logic [APB_AW-1:0] RING_END  = REG_RING_BASE + APB_AW'(unsigned'(NUM_RINGS * RING_STRIDE));
+  localparam logic [APB_AW-1:0] SLOT_END = REG_SLOT_BASE + APB_AW'(unsigned'(NUM_SLOTS * SLOT_STRIDE));
+  localparam logic [APB_AW-1:0] RING_END = REG_RING_BASE + APB_AW'(unsigned'(NUM_RINGS * RING_STRIDE));
 
   localparam logic [31:0] VERSION_VALUE = {15'd0, HAS_RINGS, SPB_VERSION_VALUE};
 

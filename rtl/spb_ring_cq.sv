@@ -10,54 +10,54 @@
 module spb_ring_cq
   import spb_pkg::*;
 (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Ring state from the registers
-  input  logic [NUM_RINGS-1:0][AXI_AW-5:0]      cq_line,       // CQ base [39:4]
-  input  logic [NUM_RINGS-1:0][RING_LOG2_MAX-1:0] cq_mask,
-  input  logic [NUM_RINGS-1:0][RING_LOG2_MAX-1:0] cq_head,
-  input  logic [NUM_RINGS-1:0]                  cq_stopped,
-  output logic [NUM_RINGS-1:0][RING_LOG2_MAX-1:0] cq_tail,
+  input  logic [NUM_RINGS-1:0][        AXI_AW-5:0] cq_line,     // CQ base [39:4]
+  input  logic [NUM_RINGS-1:0][ RING_LOG2_MAX-1:0] cq_mask,
+  input  logic [NUM_RINGS-1:0][ RING_LOG2_MAX-1:0] cq_head,
+  input  logic [NUM_RINGS-1:0]                     cq_stopped,
+  output logic [NUM_RINGS-1:0][ RING_LOG2_MAX-1:0] cq_tail,
   output logic [NUM_RINGS-1:0][$clog2(CQ_DEPTH):0] held,
 
   // Acceptance
-  input  logic                                  acc_push,
-  input  logic [RING_W-1:0]                     acc_ring,
-  input  logic [TAG_W-1:0]                      acc_tag,
-  input  logic [SEQ_W-1:0]                      acc_seq,
+  input logic              acc_push,
+  input logic [RING_W-1:0] acc_ring,
+  input logic [ TAG_W-1:0] acc_tag,
+  input logic [ SEQ_W-1:0] acc_seq,
 
   // Completions
-  input  logic                                  cpl_valid,
-  input  spb_cpl_t                              cpl,
+  input logic     cpl_valid,
+  input spb_cpl_t cpl,
 
   // Record writes
-  output logic                                  rec_cmd_valid,
-  input  logic                                  rec_cmd_ready,
-  output logic [AXI_AW-1:0]                     rec_cmd_addr,
-  output logic                                  rec_valid,
-  input  logic                                  rec_ready,
-  output logic [AXIS_DW-1:0]                    rec_data,
-  input  logic                                  rec_done,
-  input  logic                                  rec_err,
-  output logic                                  rec_written,
-  output logic                                  rec_failed,
-  output logic [RING_W-1:0]                     rec_ring,
+  output logic               rec_cmd_valid,
+  input  logic               rec_cmd_ready,
+  output logic [ AXI_AW-1:0] rec_cmd_addr,
+  output logic               rec_valid,
+  input  logic               rec_ready,
+  output logic [AXIS_DW-1:0] rec_data,
+  input  logic               rec_done,
+  input  logic               rec_err,
+  output logic               rec_written,
+  output logic               rec_failed,
+  output logic [ RING_W-1:0] rec_ring,
 
   // Software abort by ring and tag
-  input  logic                                  abort_valid,
-  input  logic [RING_W-1:0]                     abort_ring,
-  input  logic [TAG_W-1:0]                      abort_tag,
-  output logic                                  abort_hit,
-  output logic [SEQ_W-1:0]                      abort_seq
+  input  logic              abort_valid,
+  input  logic [RING_W-1:0] abort_ring,
+  input  logic [ TAG_W-1:0] abort_tag,
+  output logic              abort_hit,
+  output logic [ SEQ_W-1:0] abort_seq
 );
 
   localparam int QW = $clog2(CQ_DEPTH);
 
-  typedef logic [QW-1:0]            qptr_t;
+  typedef logic [QW-1:0] qptr_t;
   typedef logic [$clog2(CQ_DEPTH):0] qcount_t;
   typedef logic [RING_LOG2_MAX-1:0] idx_t;
-  typedef logic [RING_W-1:0]        ring_t;
+  typedef logic [RING_W-1:0] ring_t;
 
   // Entries from the head, modulo the queue size
   function automatic qptr_t from_head(qptr_t at, qptr_t first);
@@ -278,8 +278,8 @@ module spb_ring_cq
     if (abort_valid) begin
       search_ring_q <= abort_ring;
       for (int i = 0; i < CQ_DEPTH; i++) begin
-        match_q[i] <= entry_q[abort_ring][i].tag == abort_tag
-                   && qcount_t'(from_head(qptr_t'(unsigned'(i)), head_q[abort_ring])) < count_q[abort_ring];
+        match_q[i] <= entry_q[abort_ring][i].tag == abort_tag &&
+            qcount_t'(from_head(qptr_t'(unsigned'(i)), head_q[abort_ring])) < count_q[abort_ring];
       end
     end
   end

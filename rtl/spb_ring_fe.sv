@@ -11,85 +11,85 @@ module spb_ring_fe
 #(
   parameter int LEN_W = 16
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic                  enable,
+  input logic clk,
+  input logic rst_n,
+  input logic enable,
 
   // Register bus
-  input  spb_rbus_req_t         rbus_req,
-  output spb_rbus_rsp_t         rbus_rsp,
+  input  spb_rbus_req_t rbus_req,
+  output spb_rbus_rsp_t rbus_rsp,
 
   // Descriptor reads
-  output logic                  desc_cmd_valid,
-  input  logic                  desc_cmd_ready,
-  output logic [AXI_AW-1:0]     desc_cmd_addr,
-  output logic [LEN_W-1:0]  desc_cmd_len,
-  input  logic                  desc_valid,
-  output logic                  desc_ready,
-  input  logic [AXIS_DW-1:0]    desc_data,
-  input  logic                  desc_last,
-  input  logic                  desc_err,
+  output logic               desc_cmd_valid,
+  input  logic               desc_cmd_ready,
+  output logic [ AXI_AW-1:0] desc_cmd_addr,
+  output logic [  LEN_W-1:0] desc_cmd_len,
+  input  logic               desc_valid,
+  output logic               desc_ready,
+  input  logic [AXIS_DW-1:0] desc_data,
+  input  logic               desc_last,
+  input  logic               desc_err,
 
   // Job acceptance
-  output logic                  acc_valid,
-  input  logic                  acc_ready,
-  output logic [SLOT_W-1:0]     acc_slot,
-  output spb_op_e               acc_op,
-  input  logic [COPY_W-1:0]     acc_copy,
-  input  logic [GEN_W-1:0]      acc_gen,
-  input  spb_prof_hdr_t         acc_hdr,
-  input  spb_prof_derived_t     acc_derived,
-  input  logic                  acc_ok,
-  input  spb_cause_e            acc_cause,
+  output logic                           acc_valid,
+  input  logic                           acc_ready,
+  output logic              [SLOT_W-1:0] acc_slot,
+  output spb_op_e                        acc_op,
+  input  logic              [COPY_W-1:0] acc_copy,
+  input  logic              [ GEN_W-1:0] acc_gen,
+  input  spb_prof_hdr_t                  acc_hdr,
+  input  spb_prof_derived_t              acc_derived,
+  input  logic                           acc_ok,
+  input  spb_cause_e                     acc_cause,
 
   // Accepted jobs
-  input  logic                  job_room,
-  output logic                  job_push,
-  output spb_job_t              job,
-  output spb_prof_hdr_t         job_hdr,
-  output spb_prof_derived_t     job_derived,
-  output spb_desc_t             job_desc,
+  input  logic              job_room,
+  output logic              job_push,
+  output spb_job_t          job,
+  output spb_prof_hdr_t     job_hdr,
+  output spb_prof_derived_t job_derived,
+  output spb_desc_t         job_desc,
 
   // Completions in acceptance order
-  input  logic                  cpl_valid,
-  input  spb_cpl_t              cpl,
+  input logic     cpl_valid,
+  input spb_cpl_t cpl,
 
   // Completion record writes
-  output logic                  rec_cmd_valid,
-  input  logic                  rec_cmd_ready,
-  output logic [AXI_AW-1:0]     rec_cmd_addr,
-  output logic [LEN_W-1:0]  rec_cmd_len,
-  output logic                  rec_valid,
-  input  logic                  rec_ready,
-  output logic [AXIS_DW-1:0]    rec_data,
-  input  logic                  rec_done,
-  input  logic                  rec_err,
+  output logic               rec_cmd_valid,
+  input  logic               rec_cmd_ready,
+  output logic [ AXI_AW-1:0] rec_cmd_addr,
+  output logic [  LEN_W-1:0] rec_cmd_len,
+  output logic               rec_valid,
+  input  logic               rec_ready,
+  output logic [AXIS_DW-1:0] rec_data,
+  input  logic               rec_done,
+  input  logic               rec_err,
 
   // Software abort by ring and tag
-  input  logic                  abort_valid,
-  input  logic [RING_W-1:0]     abort_ring,
-  input  logic [TAG_W-1:0]      abort_tag,
-  output logic                  abort_hit,
-  output logic [SEQ_W-1:0]      abort_seq,
+  input  logic              abort_valid,
+  input  logic [RING_W-1:0] abort_ring,
+  input  logic [ TAG_W-1:0] abort_tag,
+  output logic              abort_hit,
+  output logic [ SEQ_W-1:0] abort_seq,
 
   // Events
-  output logic                  evt_completion,
-  output logic                  evt_desc_error,
-  output logic                  evt_cpl_error,
-  output logic                  error_info_valid,
-  output logic [4:0]            error_info,
-  output logic                  accepted_inc,
-  output logic                  completed_inc
+  output logic       evt_completion,
+  output logic       evt_desc_error,
+  output logic       evt_cpl_error,
+  output logic       error_info_valid,
+  output logic [4:0] error_info,
+  output logic       accepted_inc,
+  output logic       completed_inc
 );
 
-  localparam int IW       = RING_LOG2_MAX;
-  localparam int SQ_LINE  = AXI_AW - 5;
-  localparam int CQ_LINE  = AXI_AW - 4;
+  localparam int IW = RING_LOG2_MAX;
+  localparam int SQ_LINE = AXI_AW - 5;
+  localparam int CQ_LINE = AXI_AW - 4;
   localparam int DESC_BEATS = DESC_BYTES / (AXIS_DW / 8);
 
-  typedef logic [IW-1:0]     idx_t;
+  typedef logic [IW-1:0] idx_t;
   typedef logic [RING_W-1:0] ring_t;
-  typedef logic [3:0]        size_t4;
+  typedef logic [3:0] size_t4;
   typedef logic [$clog2(CQ_DEPTH):0] held_t;
 
   localparam held_t HELD_FULL = held_t'(CQ_DEPTH);
@@ -391,36 +391,36 @@ module spb_ring_fe
   // Completion queues
   // ---------------------------------------------------------------------------
   spb_ring_cq u_cq (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cq_line       (cq_line_q),
-    .cq_mask       (cq_mask),
-    .cq_head       (cq_head_q),
-    .cq_stopped    (cpl_err_q | ~ring_en_q),
-    .cq_tail       (cq_tail),
-    .held          (held),
-    .acc_push      (acc_fire),
-    .acc_ring      (fetch_ring_q),
-    .acc_tag       (desc.tag),
-    .acc_seq       (seq_q),
-    .cpl_valid     (cpl_valid),
-    .cpl           (cpl),
-    .rec_cmd_valid (rec_cmd_valid),
-    .rec_cmd_ready (rec_cmd_ready),
-    .rec_cmd_addr  (rec_cmd_addr),
-    .rec_valid     (rec_valid),
-    .rec_ready     (rec_ready),
-    .rec_data      (rec_data),
-    .rec_done      (rec_done),
-    .rec_err       (rec_err),
-    .rec_written   (rec_written),
-    .rec_failed    (rec_failed),
-    .rec_ring      (rec_ring),
-    .abort_valid   (abort_valid),
-    .abort_ring    (abort_ring),
-    .abort_tag     (abort_tag),
-    .abort_hit     (abort_hit),
-    .abort_seq     (abort_seq)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cq_line      (cq_line_q),
+    .cq_mask      (cq_mask),
+    .cq_head      (cq_head_q),
+    .cq_stopped   (cpl_err_q | ~ring_en_q),
+    .cq_tail      (cq_tail),
+    .held         (held),
+    .acc_push     (acc_fire),
+    .acc_ring     (fetch_ring_q),
+    .acc_tag      (desc.tag),
+    .acc_seq      (seq_q),
+    .cpl_valid    (cpl_valid),
+    .cpl          (cpl),
+    .rec_cmd_valid(rec_cmd_valid),
+    .rec_cmd_ready(rec_cmd_ready),
+    .rec_cmd_addr (rec_cmd_addr),
+    .rec_valid    (rec_valid),
+    .rec_ready    (rec_ready),
+    .rec_data     (rec_data),
+    .rec_done     (rec_done),
+    .rec_err      (rec_err),
+    .rec_written  (rec_written),
+    .rec_failed   (rec_failed),
+    .rec_ring     (rec_ring),
+    .abort_valid  (abort_valid),
+    .abort_ring   (abort_ring),
+    .abort_tag    (abort_tag),
+    .abort_hit    (abort_hit),
+    .abort_seq    (abort_seq)
   );
 
   assign rec_cmd_len = LEN_W'(CPL_BYTES);

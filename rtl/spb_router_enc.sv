@@ -11,72 +11,72 @@
 module spb_router_enc
   import spb_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Job taken by the encoder
-  input  logic                                start,
-  input  spb_job_t                            start_job,
-  input  logic                                start_refused,
-  input  logic                                start_gf256,
-  input  logic [COL_W-1:0]                    start_k,
-  input  logic [COL_W-1:0]                    start_sent,
+  input logic                 start,
+  input spb_job_t             start_job,
+  input logic                 start_refused,
+  input logic                 start_gf256,
+  input logic     [COL_W-1:0] start_k,
+  input logic     [COL_W-1:0] start_sent,
 
   // Information bytes of the job
-  input  logic                                llr_valid,
-  output logic                                llr_ready,
-  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr_data,
-  input  logic                                llr_last,
-  input  logic                                llr_abort,
-  input  spb_cause_e                          llr_cause,
+  input  logic                                      llr_valid,
+  output logic                                      llr_ready,
+  input  logic       [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr_data,
+  input  logic                                      llr_last,
+  input  logic                                      llr_abort,
+  input  spb_cause_e                                llr_cause,
 
   // Software abort by sequence number
-  input  logic                                abort_valid,
-  input  logic [SEQ_W-1:0]                    abort_seq,
-  output logic                                abort_hit,
+  input  logic             abort_valid,
+  input  logic [SEQ_W-1:0] abort_seq,
+  output logic             abort_hit,
 
   // Result record
-  output logic                                res_valid,
-  input  logic                                res_ready,
-  output spb_job_t                            res_job,
-  output spb_status_e                         res_status,
-  output spb_cause_e                          res_cause,
-  output logic [LLR_CNT_W-1:0]                res_bits,
+  output logic                        res_valid,
+  input  logic                        res_ready,
+  output spb_job_t                    res_job,
+  output spb_status_e                 res_status,
+  output spb_cause_e                  res_cause,
+  output logic        [LLR_CNT_W-1:0] res_bits,
 
   // Codeword in output beats
-  output logic                                out_valid,
-  input  logic                                out_ready,
-  output logic [AXIS_DW-1:0]                  out_data,
-  output logic                                out_last,
+  output logic               out_valid,
+  input  logic               out_ready,
+  output logic [AXIS_DW-1:0] out_data,
+  output logic               out_last,
 
   // Encoder
-  output logic                                info_valid,
-  input  logic                                info_ready,
-  output logic [AXI_DW-1:0]                   info_data,
-  output logic                                info_last,
-  input  logic                                cw_valid,
-  output logic                                cw_ready,
-  input  logic [AXI_DW-1:0]                   cw_data,
-  input  logic                                cw_last,
-  input  logic                                done_valid,
-  output logic                                done_ready,
-  input  spb_cpl_t                            done_cpl
+  output logic                  info_valid,
+  input  logic                  info_ready,
+  output logic     [AXI_DW-1:0] info_data,
+  output logic                  info_last,
+  input  logic                  cw_valid,
+  output logic                  cw_ready,
+  input  logic     [AXI_DW-1:0] cw_data,
+  input  logic                  cw_last,
+  input  logic                  done_valid,
+  output logic                  done_ready,
+  input  spb_cpl_t              done_cpl
 );
 
-  localparam int BUF_DEPTH  = CODE_BITS_MAX / AXI_DW;
-  localparam int BUF_AW     = $clog2(BUF_DEPTH);
+  localparam int BUF_DEPTH = CODE_BITS_MAX / AXI_DW;
+  localparam int BUF_AW = $clog2(BUF_DEPTH);
   localparam int WORD_CNT_W = BUF_AW + 1;
   localparam int BEAT_CNT_W = BUF_AW + 2;
-  localparam int WORD_SH    = $clog2(AXI_DW);
-  localparam int BEAT_SH    = $clog2(AXIS_DW);
+  localparam int WORD_SH = $clog2(AXI_DW);
+  localparam int BEAT_SH = $clog2(AXIS_DW);
 
   localparam logic [LLR_CNT_W-1:0] WORD_ROUND = LLR_CNT_W'(AXI_DW - 1);
   localparam logic [LLR_CNT_W-1:0] BEAT_ROUND = LLR_CNT_W'(AXIS_DW - 1);
 
   typedef logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr_beat_t;
-  typedef logic [LLR_CNT_W-1:0]                bits_t;
-  typedef logic [WORD_CNT_W-1:0]               word_cnt_t;
-  typedef logic [BEAT_CNT_W-1:0]               beat_cnt_t;
+  typedef logic [LLR_CNT_W-1:0] bits_t;
+  typedef logic [WORD_CNT_W-1:0] word_cnt_t;
+  typedef logic [BEAT_CNT_W-1:0] beat_cnt_t;
 
   typedef enum logic [1:0] {
     CW_FILL,
@@ -369,15 +369,15 @@ module spb_router_enc
   end
 
   spb_ram #(
-    .DEPTH (BUF_DEPTH),
-    .WIDTH (AXI_DW)
+    .DEPTH(BUF_DEPTH),
+    .WIDTH(AXI_DW)
   ) u_cw_ram (
-    .clk   (clk),
-    .req   (cw_fire || read),
-    .we    (cw_fire),
-    .addr  (cw_fire ? wr_addr_q : rd_addr_q),
-    .wdata (cw_data),
-    .rdata (ram_rdata)
+    .clk  (clk),
+    .req  (cw_fire || read),
+    .we   (cw_fire),
+    .addr (cw_fire ? wr_addr_q : rd_addr_q),
+    .wdata(cw_data),
+    .rdata(ram_rdata)
   );
 
 endmodule

@@ -8,18 +8,18 @@ module spb_sym_former
   import spb_pkg::*;
   import spb_former_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Frame start
-  input  logic                                frame_valid,
-  output logic                                frame_ready,
-  input  logic [FRAME_W-1:0]                  frame_id,
-  input  logic                                frame_gf256,
-  input  logic [POLY_W-1:0]                   frame_poly,
-  input  logic [NM_W-1:0]                     frame_nm,
-  input  logic [COST_W-1:0]                   frame_offset,
-  input  logic [COL_W-1:0]                    frame_n,
+  input  logic               frame_valid,
+  output logic               frame_ready,
+  input  logic [FRAME_W-1:0] frame_id,
+  input  logic               frame_gf256,
+  input  logic [ POLY_W-1:0] frame_poly,
+  input  logic [   NM_W-1:0] frame_nm,
+  input  logic [ COST_W-1:0] frame_offset,
+  input  logic [  COL_W-1:0] frame_n,
 
   // Combined LLRs in codeword order
   input  logic                                llr_valid,
@@ -29,33 +29,33 @@ module spb_sym_former
   input  logic                                llr_abort,
 
   // Inverse table of the frame
-  output logic                                inv_valid,
-  input  logic                                inv_ready,
-  output logic [FRAME_W-1:0]                  inv_frame,
-  output logic [SYM_W-1:0]                    inv_sym,
-  output logic [SYM_W-1:0]                    inv_value,
-  output logic                                inv_last,
+  output logic               inv_valid,
+  input  logic               inv_ready,
+  output logic [FRAME_W-1:0] inv_frame,
+  output logic [  SYM_W-1:0] inv_sym,
+  output logic [  SYM_W-1:0] inv_value,
+  output logic               inv_last,
 
   // Channel messages
-  output logic                                msg_valid,
-  input  logic                                msg_ready,
-  output logic [FRAME_W-1:0]                  msg_frame,
-  output logic [COL_W-1:0]                    msg_col,
-  output spb_msg_t                            msg_data,
-  output logic [SYM_W-1:0]                    msg_best,
+  output logic                   msg_valid,
+  input  logic                   msg_ready,
+  output logic     [FRAME_W-1:0] msg_frame,
+  output logic     [  COL_W-1:0] msg_col,
+  output spb_msg_t               msg_data,
+  output logic     [  SYM_W-1:0] msg_best,
 
   // Frame done
-  output logic                                done_valid,
-  input  logic                                done_ready,
-  output logic [FRAME_W-1:0]                  done_frame,
-  output logic                                done_abort,
-  output logic                                done_bad_poly
+  output logic               done_valid,
+  input  logic               done_ready,
+  output logic [FRAME_W-1:0] done_frame,
+  output logic               done_abort,
+  output logic               done_bad_poly
 );
 
-  localparam int LANE_W    = $clog2(FORMER_LANES);
+  localparam int LANE_W = $clog2(FORMER_LANES);
   localparam int OUT_DEPTH = 2;
-  localparam int DONE_W    = $clog2(NUM_FRAMES + 1);
-  localparam int DONE_AW   = $clog2(NUM_FRAMES);
+  localparam int DONE_W = $clog2(NUM_FRAMES + 1);
+  localparam int DONE_AW = $clog2(NUM_FRAMES);
 
   // ---------------------------------------------------------------------------
   // Frame start
@@ -132,22 +132,22 @@ module spb_sym_former
   end
 
   spb_gf_tables u_tables (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .build_valid      (frame_fire),
-    .build_ready      (tables_build_ready),
-    .build_gf256      (frame_gf256),
-    .build_poly       (frame_poly),
-    .lookup_valid     (lookup_valid),
-    .lookup_ready     (lookup_ready),
-    .lookup_sym       (inv_next_q),
-    .lookup_rsp_valid (inv_valid),
-    .lookup_rsp_ready (inv_ready),
-    .lookup_rsp_sym   (inv_sym),
-    .lookup_rsp_inv   (inv_value),
-    .tables_valid     (tables_valid),
-    .tables_gf256     (tables_gf256),
-    .tables_primitive (tables_primitive)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .build_valid     (frame_fire),
+    .build_ready     (tables_build_ready),
+    .build_gf256     (frame_gf256),
+    .build_poly      (frame_poly),
+    .lookup_valid    (lookup_valid),
+    .lookup_ready    (lookup_ready),
+    .lookup_sym      (inv_next_q),
+    .lookup_rsp_valid(inv_valid),
+    .lookup_rsp_ready(inv_ready),
+    .lookup_rsp_sym  (inv_sym),
+    .lookup_rsp_inv  (inv_value),
+    .tables_valid    (tables_valid),
+    .tables_gf256    (tables_gf256),
+    .tables_primitive(tables_primitive)
   );
 
   // ---------------------------------------------------------------------------
@@ -158,25 +158,25 @@ module spb_sym_former
   spb_former_sym_t sym;
 
   spb_former_front u_front (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .frame_valid  (frame_fire),
-    .frame_ready  (front_frame_ready),
-    .frame_id     (frame_id),
-    .frame_gf256  (frame_gf256),
-    .frame_nm     (frame_nm),
-    .frame_offset (frame_offset),
-    .frame_n      (frame_n),
-    .llr_valid    (llr_valid),
-    .llr_ready    (llr_ready),
-    .llr_data     (llr_data),
-    .llr_last     (llr_last),
-    .llr_abort    (llr_abort),
-    .sym_valid    (sym_valid),
-    .sym_ready    (sym_ready),
-    .sym          (sym),
-    .input_busy   (input_busy),
-    .input_abort  (input_abort)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .frame_valid (frame_fire),
+    .frame_ready (front_frame_ready),
+    .frame_id    (frame_id),
+    .frame_gf256 (frame_gf256),
+    .frame_nm    (frame_nm),
+    .frame_offset(frame_offset),
+    .frame_n     (frame_n),
+    .llr_valid   (llr_valid),
+    .llr_ready   (llr_ready),
+    .llr_data    (llr_data),
+    .llr_last    (llr_last),
+    .llr_abort   (llr_abort),
+    .sym_valid   (sym_valid),
+    .sym_ready   (sym_ready),
+    .sym         (sym),
+    .input_busy  (input_busy),
+    .input_abort (input_abort)
   );
 
   // ---------------------------------------------------------------------------
@@ -203,14 +203,14 @@ module spb_sym_former
 
   for (genvar l = 0; l < FORMER_LANES; l++) begin : g_lane
     spb_former_lane u_lane (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load_valid (lane_load_valid[l]),
-      .load_ready (lane_load_ready[l]),
-      .load_sym   (sym),
-      .msg_valid  (lane_msg_valid[l]),
-      .msg_grant  (lane_msg_grant[l]),
-      .msg_data   (lane_msg_data[l])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_valid(lane_load_valid[l]),
+      .load_ready(lane_load_ready[l]),
+      .load_sym  (sym),
+      .msg_valid (lane_msg_valid[l]),
+      .msg_grant (lane_msg_grant[l]),
+      .msg_data  (lane_msg_data[l])
     );
   end
 

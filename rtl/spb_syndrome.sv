@@ -5,24 +5,24 @@
 module spb_syndrome
   import spb_pkg::*;
 (
-  input  logic                clk,
-  input  logic                rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                in_valid,
-  output logic                in_ready,
-  input  logic [SYM_W-1:0]    in_decision,
-  input  logic [SYM_W-1:0]    in_coef,
-  input  logic                in_gf256,
-  input  logic [POLY_W-1:0]   in_poly,
-  input  spb_edge_tag_t       in_tag,
+  input  logic                       in_valid,
+  output logic                       in_ready,
+  input  logic          [ SYM_W-1:0] in_decision,
+  input  logic          [ SYM_W-1:0] in_coef,
+  input  logic                       in_gf256,
+  input  logic          [POLY_W-1:0] in_poly,
+  input  spb_edge_tag_t              in_tag,
 
-  output logic                out_valid,
-  input  logic                out_ready,
-  output logic                out_satisfied,
-  output logic [FRAME_W-1:0]  out_frame,
-  output logic [LAYER_W-1:0]  out_layer,
-  output logic [ITER_W-1:0]   out_iter,
-  output logic [2:0]          out_lane
+  output logic               out_valid,
+  input  logic               out_ready,
+  output logic               out_satisfied,
+  output logic [FRAME_W-1:0] out_frame,
+  output logic [LAYER_W-1:0] out_layer,
+  output logic [ ITER_W-1:0] out_iter,
+  output logic [        2:0] out_lane
 );
 
   typedef struct packed {
@@ -81,11 +81,11 @@ module spb_syndrome
   row_id_t          term_row_q2;
 
   spb_gf_mul u_mul (
-    .gf256   (edge_gf256_q1),
-    .poly    (edge_poly_q1),
-    .a       (edge_coef_q1),
-    .b       (edge_decision_q1),
-    .product (product)
+    .gf256  (edge_gf256_q1),
+    .poly   (edge_poly_q1),
+    .a      (edge_coef_q1),
+    .b      (edge_decision_q1),
+    .product(product)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

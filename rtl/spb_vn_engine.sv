@@ -7,24 +7,24 @@ module spb_vn_engine
 #(
   parameter int TAG_BITS = EDGE_TAG_W
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                in_valid,
-  output logic                in_ready,
-  input  spb_msg_t            in_a,
-  input  spb_msg_t            in_b,
-  input  spb_engine_cfg_t     in_cfg,
-  input  logic [TAG_BITS-1:0] in_tag,
+  input  logic                           in_valid,
+  output logic                           in_ready,
+  input  spb_msg_t                       in_a,
+  input  spb_msg_t                       in_b,
+  input  spb_engine_cfg_t                in_cfg,
+  input  logic            [TAG_BITS-1:0] in_tag,
 
-  output logic                out_valid,
-  input  logic                out_ready,
-  output spb_msg_t            out_msg,
-  output logic [TAG_BITS-1:0] out_tag
+  output logic                    out_valid,
+  input  logic                    out_ready,
+  output spb_msg_t                out_msg,
+  output logic     [TAG_BITS-1:0] out_tag
 );
 
-  localparam int CELLS   = NM_MAX + 1;
-  localparam int SLOTS   = 2;
+  localparam int CELLS = NM_MAX + 1;
+  localparam int SLOTS = 2;
 
   localparam logic [NM_W-1:0] NM_ONE = NM_W'(1);
   localparam logic [NM_W-1:0] NM_TWO = NM_W'(2);
@@ -118,8 +118,7 @@ module spb_vn_engine
     for (int j = 0; j < SLOTS; j++) begin
       found_cost[j] = '0;
       for (int k = 0; k < NM_MAX; k++) begin
-        match[j][k] = slot_is_a[j] && ctx_b_live_q[k]
-                   && (ctx_a_entry_q[j].sym == ctx_b_entry_q[k].sym);
+        match[j][k] = slot_is_a[j] && ctx_b_live_q[k] && (ctx_a_entry_q[j].sym == ctx_b_entry_q[k].sym);
         found_cost[j] |= match[j][k] ? ctx_b_entry_q[k].cost : '0;
       end
       hit[j] = |match[j];
@@ -181,7 +180,7 @@ module spb_vn_engine
         ctx_b_live_q[k] <= k < int'(in_cfg.nm);
       end
     end else if (ctx_feed) begin
-      ctx_a_entry_q  <= ctx_a_entry_q >> (2 * ENTRY_W);
+      ctx_a_entry_q <= ctx_a_entry_q >> (2 * ENTRY_W);
       case (b_used)
         2'd0: begin
           ctx_b_entry_q  <= ctx_b_entry_q;
@@ -266,8 +265,7 @@ module spb_vn_engine
   logic  pair_first_q3;
   logic  pair_last_q3;
 
-  assign pair_swap = cost_cand_q2[1].valid
-                  && (!cost_cand_q2[0].valid || cost_cand_q2[1].cost < cost_cand_q2[0].cost);
+  assign pair_swap = cost_cand_q2[1].valid && (!cost_cand_q2[0].valid || cost_cand_q2[1].cost < cost_cand_q2[0].cost);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,15 +312,15 @@ module spb_vn_engine
         cell_valid_next[i] = cell_held[i];
         cell_cost_next[i]  = cell_cost_q[i];
         cell_sym_next[i]   = cell_sym_q[i];
-      end else if (i == 0 || before_low[(i == 0) ? 0 : i-1]) begin
+      end else if (i == 0 || before_low[(i==0)?0 : i-1]) begin
         cell_valid_next[i] = 1'b1;
         cell_cost_next[i]  = pair_low_q3.cost;
         cell_sym_next[i]   = pair_low_q3.sym;
-      end else if (before_high[(i == 0) ? 0 : i-1]) begin
+      end else if (before_high[(i==0)?0 : i-1]) begin
         cell_valid_next[i] = cell_held[(i == 0) ? 0 : i-1];
         cell_cost_next[i]  = cell_cost_q[(i == 0) ? 0 : i-1];
         cell_sym_next[i]   = cell_sym_q[(i == 0) ? 0 : i-1];
-      end else if (i == 1 || before_high[(i < 2) ? 0 : i-2]) begin
+      end else if (i == 1 || before_high[(i<2)?0 : i-2]) begin
         cell_valid_next[i] = 1'b1;
         cell_cost_next[i]  = pair_high_q3.cost;
         cell_sym_next[i]   = pair_high_q3.sym;

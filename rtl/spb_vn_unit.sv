@@ -5,33 +5,33 @@
 module spb_vn_unit
   import spb_pkg::*;
 (
-  input  logic                           clk,
-  input  logic                           rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                           in_valid,
-  output logic                           in_ready,
-  input  spb_msg_t                       in_channel,
-  input  spb_msg_t [COL_DEG_MAX-2:0]     in_sibling,
-  input  logic [$clog2(COL_DEG_MAX)-1:0] in_count,
-  input  spb_engine_cfg_t                in_cfg,
-  input  spb_edge_tag_t                  in_tag,
+  input  logic                                      in_valid,
+  output logic                                      in_ready,
+  input  spb_msg_t                                  in_channel,
+  input  spb_msg_t        [        COL_DEG_MAX-2:0] in_sibling,
+  input  logic            [$clog2(COL_DEG_MAX)-1:0] in_count,
+  input  spb_engine_cfg_t                           in_cfg,
+  input  spb_edge_tag_t                             in_tag,
 
-  output logic                           out_valid,
-  input  logic                           out_ready,
-  output spb_msg_t                       out_msg,
-  output spb_edge_tag_t                  out_tag
+  output logic          out_valid,
+  input  logic          out_ready,
+  output spb_msg_t      out_msg,
+  output spb_edge_tag_t out_tag
 );
 
-  localparam int ENGINES     = VN_PER_LANE;
-  localparam int SIBLINGS    = COL_DEG_MAX - 1;
-  localparam int COUNT_W     = $clog2(COL_DEG_MAX);
-  localparam int SOURCE_W    = $clog2(ENGINES + 1);
+  localparam int ENGINES = VN_PER_LANE;
+  localparam int SIBLINGS = COL_DEG_MAX - 1;
+  localparam int COUNT_W = $clog2(COL_DEG_MAX);
+  localparam int SOURCE_W = $clog2(ENGINES + 1);
   localparam int ORDER_DEPTH = 16;
-  localparam int ORDER_AW    = $clog2(ORDER_DEPTH);
+  localparam int ORDER_AW = $clog2(ORDER_DEPTH);
 
   localparam logic [SOURCE_W-1:0] SOURCE_BYPASS = SOURCE_W'(ENGINES);
-  localparam logic [COUNT_W-1:0]  COUNT_ONE     = COUNT_W'(1);
-  localparam logic [ORDER_AW:0]   ORDER_FULL    = (ORDER_AW+1)'(ORDER_DEPTH);
+  localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
+  localparam logic [ORDER_AW:0] ORDER_FULL = (ORDER_AW + 1)'(ORDER_DEPTH);
 
   // Engine tag: the edge tag and whether the step is the last of its edge
   typedef struct packed {
@@ -132,20 +132,20 @@ module spb_vn_unit
 
   for (genvar s = 0; s < ENGINES; s++) begin : g_engine
     spb_vn_engine #(
-      .TAG_BITS (STEP_TAG_W)
+      .TAG_BITS(STEP_TAG_W)
     ) u_engine (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (engine_in_valid[s]),
-      .in_ready  (engine_in_ready[s]),
-      .in_a      (engine_in_a[s]),
-      .in_b      (engine_in_b[s]),
-      .in_cfg    (engine_in_cfg[s]),
-      .in_tag    (engine_in_tag[s]),
-      .out_valid (engine_out_valid[s]),
-      .out_ready (engine_out_ready[s]),
-      .out_msg   (engine_out_msg[s]),
-      .out_tag   (engine_out_tag[s])
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (engine_in_valid[s]),
+      .in_ready (engine_in_ready[s]),
+      .in_a     (engine_in_a[s]),
+      .in_b     (engine_in_b[s]),
+      .in_cfg   (engine_in_cfg[s]),
+      .in_tag   (engine_in_tag[s]),
+      .out_valid(engine_out_valid[s]),
+      .out_ready(engine_out_ready[s]),
+      .out_msg  (engine_out_msg[s]),
+      .out_tag  (engine_out_tag[s])
     );
   end
 
@@ -233,7 +233,7 @@ module spb_vn_unit
       if (order_pop) begin
         order_head_q <= order_head_q + 1'b1;
       end
-      order_count_q <= order_count_q + (ORDER_AW+1)'(in_accept) - (ORDER_AW+1)'(order_pop);
+      order_count_q <= order_count_q + (ORDER_AW + 1)'(in_accept) - (ORDER_AW + 1)'(order_pop);
     end
   end
 

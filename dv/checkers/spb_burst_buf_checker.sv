@@ -8,21 +8,21 @@ module spb_burst_buf_checker
   parameter int DEPTH = 128,
   parameter int PTR_W = 8
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic               wr_valid,
-  input  logic               wr_ready,
-  input  logic               wr_close,
-  input  logic               wr_drop,
-  input  logic               rd_valid,
-  input  logic               rd_ready,
-  input  logic [AXIS_DW-1:0] rd_data,
-  input  logic [PTR_W-1:0]   wr_ptr_q,
-  input  logic [PTR_W-1:0]   commit_ptr_q,
-  input  logic [PTR_W-1:0]   rd_ptr_q,
-  input  logic [1:0]         rbuf_count_q,
-  input  logic               rd_inflight_q,
-  input  logic               rd_issue
+  input logic               clk,
+  input logic               rst_n,
+  input logic               wr_valid,
+  input logic               wr_ready,
+  input logic               wr_close,
+  input logic               wr_drop,
+  input logic               rd_valid,
+  input logic               rd_ready,
+  input logic [AXIS_DW-1:0] rd_data,
+  input logic [  PTR_W-1:0] wr_ptr_q,
+  input logic [  PTR_W-1:0] commit_ptr_q,
+  input logic [  PTR_W-1:0] rd_ptr_q,
+  input logic [        1:0] rbuf_count_q,
+  input logic               rd_inflight_q,
+  input logic               rd_issue
 );
 
   logic [PTR_W-1:0] used;
@@ -34,37 +34,37 @@ module spb_burst_buf_checker
   // ---------------------------------------------------------------------------
   // Occupancy
   // ---------------------------------------------------------------------------
-  a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
-    used <= PTR_W'(DEPTH));
+  a_no_overflow:
+  assert property (@(posedge clk) disable iff (!rst_n) used <= PTR_W'(DEPTH));
 
-  a_commit_inside: assert property (@(posedge clk) disable iff (!rst_n)
-    committed <= used);
+  a_commit_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) committed <= used);
 
-  a_read_committed: assert property (@(posedge clk) disable iff (!rst_n)
-    rd_issue |-> committed != '0);
+  a_read_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> committed != '0);
 
-  a_read_buffer: assert property (@(posedge clk) disable iff (!rst_n)
-    rbuf_count_q + {1'b0, rd_inflight_q} <= 2'd2);
+  a_read_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) rbuf_count_q + {1'b0, rd_inflight_q} <= 2'd2);
 
   // ---------------------------------------------------------------------------
   // Commands and handshake
   // ---------------------------------------------------------------------------
-  a_close_or_drop: assert property (@(posedge clk) disable iff (!rst_n)
-    !(wr_close && wr_drop));
+  a_close_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_close && wr_drop));
 
-  a_rd_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    rd_valid && !rd_ready |=> rd_valid && $stable(rd_data));
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> rd_valid && $stable(rd_data));
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_full: cover property (@(posedge clk) disable iff (!rst_n)
-    wr_valid && !wr_ready);
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready);
 
-  c_drop: cover property (@(posedge clk) disable iff (!rst_n)
-    wr_drop);
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_drop);
 
-  c_rd_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    rd_valid && !rd_ready);
+  c_rd_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready);
 
 endmodule

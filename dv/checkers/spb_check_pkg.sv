@@ -43,8 +43,7 @@ package spb_check_pkg;
   endfunction
 
   // Symbol listed among the first n_m entries
-  function automatic bit msg_lists(spb_entry_t [NM_MAX-1:0] entry, logic [NM_W-1:0] nm,
-                                   logic [SYM_W-1:0] sym);
+  function automatic bit msg_lists(spb_entry_t [NM_MAX-1:0] entry, logic [NM_W-1:0] nm, logic [SYM_W-1:0] sym);
     for (int k = 0; k < NM_MAX; k++) begin
       if (k < int'(nm) && entry[k].sym == sym) begin
         return 1'b1;

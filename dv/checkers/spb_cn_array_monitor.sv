@@ -12,8 +12,14 @@ module spb_cn_array_monitor
   input spb_engine_cfg_t [NUM_LANES-1:0] in_cfg,
   input spb_edge_tag_t   [NUM_LANES-1:0] in_tag
 );
-  import "DPI-C" function void spb_cn_array_sample(input int valid, input int fire, input int frames,
-                                                   input int first, input int cfg_low, input int cfg_high);
+  import "DPI-C" function void spb_cn_array_sample(
+    input int valid,
+    input int fire,
+    input int frames,
+    input int first,
+    input int cfg_low,
+    input int cfg_high
+  );
 
   logic [NUM_LANES-1:0]              lane_first;
   logic [NUM_LANES-1:0][FRAME_W-1:0] lane_frame;
@@ -36,10 +42,10 @@ module spb_cn_array_monitor
 endmodule
 
 bind spb_cn_array spb_cn_array_monitor u_cn_array_monitor (
-  .clk      (clk),
-  .rst_n    (rst_n),
-  .in_valid (in_valid),
-  .in_ready (in_ready),
-  .in_cfg   (in_cfg),
-  .in_tag   (in_tag)
+  .clk     (clk),
+  .rst_n   (rst_n),
+  .in_valid(in_valid),
+  .in_ready(in_ready),
+  .in_cfg  (in_cfg),
+  .in_tag  (in_tag)
 );

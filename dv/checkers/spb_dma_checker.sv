@@ -11,30 +11,30 @@ module spb_dma_checker
   parameter int ROW        = 3,
   parameter int WOW        = 3
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  logic [AXI_AW-1:0]   axi_awaddr,
-  input  logic [7:0]          axi_awlen,
-  input  logic                axi_awvalid,
-  input  logic                axi_awready,
-  input  logic [AXI_DW-1:0]   axi_wdata,
-  input  logic                axi_wlast,
-  input  logic                axi_wvalid,
-  input  logic                axi_wready,
-  input  logic                axi_bvalid,
-  input  logic                axi_bready,
-  input  logic [AXI_AW-1:0]   axi_araddr,
-  input  logic [7:0]          axi_arlen,
-  input  logic                axi_arvalid,
-  input  logic                axi_arready,
-  input  logic                axi_rvalid,
-  input  logic                axi_rready,
-  input  logic [ROW:0]        rorder_count_q,
-  input  logic [WOW:0]        worder_count_q,
-  input  logic [WOW:0]        border_count_q,
-  input  logic [NW-1:0]       wreq_valid,
-  input  logic [NW-1:0]       wreq_ready,
-  input  logic                idle
+  input logic              clk,
+  input logic              rst_n,
+  input logic [AXI_AW-1:0] axi_awaddr,
+  input logic [       7:0] axi_awlen,
+  input logic              axi_awvalid,
+  input logic              axi_awready,
+  input logic [AXI_DW-1:0] axi_wdata,
+  input logic              axi_wlast,
+  input logic              axi_wvalid,
+  input logic              axi_wready,
+  input logic              axi_bvalid,
+  input logic              axi_bready,
+  input logic [AXI_AW-1:0] axi_araddr,
+  input logic [       7:0] axi_arlen,
+  input logic              axi_arvalid,
+  input logic              axi_arready,
+  input logic              axi_rvalid,
+  input logic              axi_rready,
+  input logic [     ROW:0] rorder_count_q,
+  input logic [     WOW:0] worder_count_q,
+  input logic [     WOW:0] border_count_q,
+  input logic [    NW-1:0] wreq_valid,
+  input logic [    NW-1:0] wreq_ready,
+  input logic              idle
 );
 
   localparam int PAGE = 4096;
@@ -46,54 +46,71 @@ module spb_dma_checker
     reset_held_q <= !rst_n;
   end
 
-  a_reset_quiet: assert property (@(posedge clk)
+  a_reset_quiet :
+  assert property (@(posedge clk)
     !rst_n && reset_held_q |-> !axi_arvalid && !axi_awvalid && !axi_wvalid && !axi_rready && !axi_bready);
 
   // Read data and write responses are taken in every cycle out of reset,
   // including the first one
-  a_resp_ready: assert property (@(posedge clk)
-    rst_n |-> axi_rready && axi_bready);
+  a_resp_ready :
+  assert property (@(posedge clk) rst_n |-> axi_rready && axi_bready);
 
   // ---------------------------------------------------------------------------
   // Handshake stability
   // ---------------------------------------------------------------------------
-  a_ar_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    axi_arvalid && !axi_arready |=> axi_arvalid && $stable(axi_araddr) && $stable(axi_arlen));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+      axi_araddr
+  ) && $stable(
+      axi_arlen
+  ));
 
-  a_aw_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    axi_awvalid && !axi_awready |=> axi_awvalid && $stable(axi_awaddr) && $stable(axi_awlen));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
+      axi_awaddr
+  ) && $stable(
+      axi_awlen
+  ));
 
-  a_w_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    axi_wvalid && !axi_wready |=> axi_wvalid && $stable(axi_wdata) && $stable(axi_wlast));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
+      axi_wdata
+  ) && $stable(
+      axi_wlast
+  ));
 
   // ---------------------------------------------------------------------------
   // Bursts
   // ---------------------------------------------------------------------------
-  a_ar_shape: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
     axi_arvalid |-> axi_araddr[3:0] == '0 && axi_arlen < 8'd16
                     && int'(axi_araddr[11:0]) + (int'(axi_arlen) + 1) * 16 <= PAGE);
 
-  a_aw_shape: assert property (@(posedge clk) disable iff (!rst_n)
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
     axi_awvalid |-> axi_awaddr[3:0] == '0 && axi_awlen < 8'd16
                     && int'(axi_awaddr[11:0]) + (int'(axi_awlen) + 1) * 16 <= PAGE);
 
   // ---------------------------------------------------------------------------
   // Order queues
   // ---------------------------------------------------------------------------
-  a_reads_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    int'(rorder_count_q) <= MAX_READS);
+  a_reads_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rorder_count_q) <= MAX_READS);
 
-  a_writes_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  a_writes_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
     int'(border_count_q) <= MAX_WRITES && worder_count_q <= border_count_q);
 
-  a_r_expected: assert property (@(posedge clk) disable iff (!rst_n)
-    axi_rvalid && axi_rready |-> rorder_count_q != '0);
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid && axi_rready |-> rorder_count_q != '0);
 
-  a_b_expected: assert property (@(posedge clk) disable iff (!rst_n)
-    axi_bvalid && axi_bready |-> border_count_q != '0);
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid && axi_bready |-> border_count_q != '0);
 
   // Idle lags by one cycle, in which no address could be accepted
-  a_idle_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
     idle |-> rorder_count_q == '0 && border_count_q == '0 && worder_count_q == '0);
 
   // ---------------------------------------------------------------------------
@@ -131,31 +148,31 @@ module spb_dma_checker
     end
   end
 
-  a_aw_one_grant: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(wreq_ready) && (wreq_ready & ~wreq_valid) == '0);
+  a_aw_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wreq_ready) && (wreq_ready & ~wreq_valid) == '0);
 
-  a_aw_round_robin: assert property (@(posedge clk) disable iff (!rst_n)
-    aw_granted_q && wreq_ready != '0 |-> wreq_ready == aw_expected);
+  a_aw_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_granted_q && wreq_ready != '0 |-> wreq_ready == aw_expected);
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_reads_max: cover property (@(posedge clk) disable iff (!rst_n)
-    int'(rorder_count_q) == MAX_READS);
+  c_reads_max :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(rorder_count_q) == MAX_READS);
 
-  c_writes_max: cover property (@(posedge clk) disable iff (!rst_n)
-    int'(border_count_q) == MAX_WRITES);
+  c_writes_max :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(border_count_q) == MAX_WRITES);
 
-  c_ar_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    axi_arvalid && !axi_arready);
+  c_ar_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_arvalid && !axi_arready);
 
-  c_aw_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    axi_awvalid && !axi_awready);
+  c_aw_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_awvalid && !axi_awready);
 
-  c_w_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    axi_wvalid && !axi_wready);
+  c_w_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_wvalid && !axi_wready);
 
-  c_idle: cover property (@(posedge clk) disable iff (!rst_n)
-    $rose(idle));
+  c_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(idle));
 
 endmodule

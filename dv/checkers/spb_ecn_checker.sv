@@ -7,21 +7,21 @@ module spb_ecn_checker
 #(
   parameter int TAG_BITS = 8
 ) (
-  input logic                clk,
-  input logic                rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input logic                in_valid,
-  input logic                in_ready,
-  input logic                in_ready_ahead,
-  input spb_msg_t            in_a,
-  input spb_msg_t            in_b,
-  input spb_engine_cfg_t     in_cfg,
-  input logic [TAG_BITS-1:0] in_tag,
+  input logic                           in_valid,
+  input logic                           in_ready,
+  input logic                           in_ready_ahead,
+  input spb_msg_t                       in_a,
+  input spb_msg_t                       in_b,
+  input spb_engine_cfg_t                in_cfg,
+  input logic            [TAG_BITS-1:0] in_tag,
 
-  input logic                out_valid,
-  input logic                out_ready,
-  input spb_msg_t            out_msg,
-  input logic [TAG_BITS-1:0] out_tag
+  input logic                    out_valid,
+  input logic                    out_ready,
+  input spb_msg_t                out_msg,
+  input logic     [TAG_BITS-1:0] out_tag
 );
 
   localparam int DEPTH = 8;
@@ -31,7 +31,7 @@ module spb_ecn_checker
   // ---------------------------------------------------------------------------
   function automatic logic sorted(input spb_entry_t [NM_MAX-1:0] entry, input int nm);
     for (int k = 1; k < NM_MAX; k++) begin
-      if (k < nm && entry[k].cost < entry[k - 1].cost) begin
+      if (k < nm && entry[k].cost < entry[k-1].cost) begin
         return 1'b0;
       end
     end
@@ -51,7 +51,7 @@ module spb_ecn_checker
 
   function automatic logic in_field(input spb_entry_t [NM_MAX-1:0] entry, input int nm, input logic gf256);
     for (int k = 0; k < NM_MAX; k++) begin
-      if (k < nm && !gf256 && entry[k].sym[SYM_W-1 -: 2] != 2'b00) begin
+      if (k < nm && !gf256 && entry[k].sym[SYM_W-1-:2] != 2'b00) begin
         return 1'b0;
       end
     end
@@ -59,12 +59,12 @@ module spb_ecn_checker
   endfunction
 
   function automatic logic comp_ok(input spb_msg_t msg, input int nm);
-    return msg.comp >= msg.entry[nm - 1].cost;
+    return msg.comp >= msg.entry[nm-1].cost;
   endfunction
 
   function automatic logic valid_msg(input spb_msg_t msg, input int nm, input logic gf256);
-    return sorted(msg.entry, nm) && distinct(msg.entry, nm) && comp_ok(msg, nm)
-           && in_field(msg.entry, nm, gf256) && (msg.entry[0].cost == '0);
+    return sorted(msg.entry, nm) && distinct(msg.entry, nm) && comp_ok(msg, nm) && in_field(msg.entry, nm, gf256) &&
+        (msg.entry[0].cost == '0);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -124,81 +124,93 @@ module spb_ecn_checker
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
-  a_in_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready |=> in_valid && $stable(in_a) && $stable(in_b) && $stable(in_cfg)
-                              && $stable(in_tag))
-    else $error("ecn input changed while stalled");
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid && $stable(
+      in_a
+  ) && $stable(
+      in_b
+  ) && $stable(
+      in_cfg
+  ) && $stable(
+      in_tag
+  ))
+  else $error("ecn input changed while stalled");
 
-  a_out_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_msg) && $stable(out_tag))
-    else $error("ecn output changed while stalled");
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+      out_msg
+  ) && $stable(
+      out_tag
+  ))
+  else $error("ecn output changed while stalled");
 
   // The look-ahead covers ECN_LOAD_AHEAD = 3 cycles.
-  a_ready_ahead: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ready_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
     in_ready_ahead && !in_take ##1 !in_take ##1 !in_take |=> in_ready)
-    else $error("ecn not ready three cycles after it announced it");
+  else $error("ecn not ready three cycles after it announced it");
 
-  a_queue_room: assert property (@(posedge clk) disable iff (!rst_n)
-    in_take |-> int'(queue_count_q) < DEPTH)
-    else $error("ecn holds more steps than expected");
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> int'(queue_count_q) < DEPTH)
+  else $error("ecn holds more steps than expected");
 
-  a_out_accepted: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> queue_count_q != '0)
-    else $error("ecn output without an accepted step");
+  a_out_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> queue_count_q != '0)
+  else $error("ecn output without an accepted step");
 
   // ---------------------------------------------------------------------------
   // Operands and results
   // ---------------------------------------------------------------------------
-  a_in_cfg: assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> in_cfg_ok)
-    else $error("ecn n_m or budget out of range");
+  a_in_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_cfg_ok)
+  else $error("ecn n_m or budget out of range");
 
-  a_in_operands: assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> in_a_ok && in_b_ok)
-    else $error("ecn operand is not a valid message with entry 0 at cost 0");
+  a_in_operands :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_a_ok && in_b_ok)
+  else $error("ecn operand is not a valid message with entry 0 at cost 0");
 
-  a_out_sorted: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> out_sorted)
-    else $error("ecn output costs decrease");
+  a_out_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_sorted)
+  else $error("ecn output costs decrease");
 
-  a_out_distinct: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> out_distinct)
-    else $error("ecn output repeats a symbol");
+  a_out_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_distinct)
+  else $error("ecn output repeats a symbol");
 
-  a_out_comp: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> out_comp)
-    else $error("ecn compensation below the last cost");
+  a_out_comp :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_comp)
+  else $error("ecn compensation below the last cost");
 
-  a_out_field: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> out_field)
-    else $error("ecn output symbol outside the field");
+  a_out_field :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_field)
+  else $error("ecn output symbol outside the field");
 
-  a_out_head: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> out_msg.entry[0].cost == '0)
-    else $error("ecn output entry 0 not at cost 0");
+  a_out_head :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_msg.entry[0].cost == '0)
+  else $error("ecn output entry 0 not at cost 0");
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_in_gf64: cover property (@(posedge clk) disable iff (!rst_n)
-    in_valid && in_ready && !in_cfg.gf256);
+  c_in_gf64 :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready && !in_cfg.gf256);
 
-  c_in_gf256: cover property (@(posedge clk) disable iff (!rst_n)
-    in_valid && in_ready && in_cfg.gf256);
+  c_in_gf256 :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready && in_cfg.gf256);
 
-  c_in_nm8: cover property (@(posedge clk) disable iff (!rst_n)
-    in_valid && in_ready && in_cfg.nm == NM_W'(8));
+  c_in_nm8 :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready && in_cfg.nm == NM_W'(8));
 
-  c_in_nm32: cover property (@(posedge clk) disable iff (!rst_n)
-    in_valid && in_ready && in_cfg.nm == NM_W'(32));
+  c_in_nm32 :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready && in_cfg.nm == NM_W'(32));
 
-  c_ready_ahead_busy: cover property (@(posedge clk) disable iff (!rst_n)
-    in_ready_ahead && !in_ready);
+  c_ready_ahead_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) in_ready_ahead && !in_ready);
 
-  c_in_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready);
+  c_in_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready);
 
-  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready);
+  c_out_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
 
 endmodule

@@ -5,15 +5,15 @@
 module spb_ecn_sorter_fill_checker
   import spb_pkg::*;
 (
-  input  logic            clk,
-  input  logic            rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic            load_valid,
-  input  logic            load_ready,
-  input  logic [NM_W-1:0] load_nm,
-  input  logic            result_valid,
-  input  logic            result_ready,
-  input  spb_msg_t        result_msg
+  input logic                load_valid,
+  input logic                load_ready,
+  input logic     [NM_W-1:0] load_nm,
+  input logic                result_valid,
+  input logic                result_ready,
+  input spb_msg_t            result_msg
 );
 
   // ---------------------------------------------------------------------------
@@ -72,7 +72,7 @@ module spb_ecn_sorter_fill_checker
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_budget_fill: cover property (@(posedge clk) disable iff (!rst_n)
-    result_valid && result_ready && last_filled);
+  c_budget_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) result_valid && result_ready && last_filled);
 
 endmodule

@@ -6,20 +6,20 @@ module spb_ecn_sorter_out_checker
   import spb_pkg::*;
   import spb_cn_pkg::*;
 (
-  input  logic                             clk,
-  input  logic                             rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                             load_valid,
-  input  logic                             load_ready,
-  input  logic [NM_W-1:0]                  load_nm,
-  input  logic                             result_valid,
-  input  logic                             result_ready,
-  input  spb_msg_t                         result_msg,
+  input logic                load_valid,
+  input logic                load_ready,
+  input logic     [NM_W-1:0] load_nm,
+  input logic                result_valid,
+  input logic                result_ready,
+  input spb_msg_t            result_msg,
 
-  input  logic                             busy_q,
-  input  spb_ecn_cell_t [ECN_CELLS-1:0]    cell_q,
-  input  logic [ECN_CELLS-1:0][COST_W-1:0] b_cost_q,
-  input  logic [NM_W-1:0]                  nm_q
+  input logic                                      busy_q,
+  input spb_ecn_cell_t [ECN_CELLS-1:0]             cell_q,
+  input logic          [ECN_CELLS-1:0][COST_W-1:0] b_cost_q,
+  input logic          [     NM_W-1:0]             nm_q
 );
 
   // ---------------------------------------------------------------------------
@@ -65,7 +65,7 @@ module spb_ecn_sorter_out_checker
     result_distinct = 1'b1;
     result_comp     = 1'b1;
     for (int k = 0; k < NM_MAX; k++) begin
-      if (k + 1 < int'(result_nm) && result_msg.entry[k + 1].cost < result_msg.entry[k].cost) begin
+      if (k + 1 < int'(result_nm) && result_msg.entry[k+1].cost < result_msg.entry[k].cost) begin
         result_sorted = 1'b0;
       end
       for (int l = k + 1; l < NM_MAX; l++) begin
@@ -109,11 +109,11 @@ module spb_ecn_sorter_out_checker
             && cell_q[k].next_cost != SUM_W'(cell_q[k].row_cost) + SUM_W'(b_cost_q[ECN_INDEX_W'(cell_q[k].col + 1'b1)])) begin
           list_costs = 1'b0;
         end
-        if (cell_q[k].after_ok && cell_q[k].after_cost != b_cost_q[ECN_INDEX_W'(cell_q[k].col + 2'd2)]) begin
+        if (cell_q[k].after_ok && cell_q[k].after_cost != b_cost_q[ECN_INDEX_W'(cell_q[k].col+2'd2)]) begin
           list_costs = 1'b0;
         end
       end
-      if (k + 1 < int'(nm_q) && b_cost_q[(k + 1) % ECN_CELLS] < b_cost_q[k]) begin
+      if (k + 1 < int'(nm_q) && b_cost_q[(k+1)%ECN_CELLS] < b_cost_q[k]) begin
         b_ordered = 1'b0;
       end
     end
@@ -123,43 +123,50 @@ module spb_ecn_sorter_out_checker
   // properties at the end, as FORMAL is defined there.
 `ifndef FORMAL
 
-  a_result_sorted: assert property (@(posedge clk) disable iff (!rst_n)
-    result_valid |-> result_sorted)
-    else $error("sorter result costs decrease within n_m %0d", result_nm);
+  a_result_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_sorted)
+  else $error("sorter result costs decrease within n_m %0d", result_nm);
 
-  a_result_distinct: assert property (@(posedge clk) disable iff (!rst_n)
-    result_valid |-> result_distinct)
-    else $error("sorter result repeats a symbol within n_m %0d", result_nm);
+  a_result_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_distinct)
+  else $error("sorter result repeats a symbol within n_m %0d", result_nm);
 
-  a_result_comp: assert property (@(posedge clk) disable iff (!rst_n)
-    result_valid |-> result_comp)
-    else $error("sorter compensation below entry %0d", int'(result_nm) - 1);
+  a_result_comp :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_comp)
+  else $error("sorter compensation below entry %0d", int'(result_nm) - 1);
 
-  a_list_prefix: assert property (@(posedge clk) disable iff (!rst_n)
-    busy_q |-> list_ordered && list_costs && b_ordered)
-    else $error("sorter list out of order or off its operands");
+  a_list_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> list_ordered && list_costs && b_ordered)
+  else $error("sorter list out of order or off its operands");
 
-  a_list_live: assert property (@(posedge clk) disable iff (!rst_n)
-    busy_q |-> cell_q[0].valid)
-    else $error("sorter list empty while the step runs");
+  a_list_live :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> cell_q[0].valid)
+  else $error("sorter list empty while the step runs");
 
 `endif
 
   // ---------------------------------------------------------------------------
   // Properties for formal proof, one expression each
   // ---------------------------------------------------------------------------
-  fv_result_sorted: assert property (@(posedge clk) !rst_n || !result_valid || result_sorted);
+  fv_result_sorted :
+  assert property (@(posedge clk) !rst_n || !result_valid || result_sorted);
 
-  fv_result_distinct: assert property (@(posedge clk) !rst_n || !result_valid || result_distinct);
+  fv_result_distinct :
+  assert property (@(posedge clk) !rst_n || !result_valid || result_distinct);
 
-  fv_result_comp: assert property (@(posedge clk) !rst_n || !result_valid || result_comp);
+  fv_result_comp :
+  assert property (@(posedge clk) !rst_n || !result_valid || result_comp);
 
-  fv_list_ordered: assert property (@(posedge clk) !rst_n || !busy_q || list_ordered);
+  fv_list_ordered :
+  assert property (@(posedge clk) !rst_n || !busy_q || list_ordered);
 
-  fv_list_costs: assert property (@(posedge clk) !rst_n || !busy_q || list_costs);
+  fv_list_costs :
+  assert property (@(posedge clk) !rst_n || !busy_q || list_costs);
 
-  fv_b_ordered: assert property (@(posedge clk) !rst_n || !busy_q || b_ordered);
+  fv_b_ordered :
+  assert property (@(posedge clk) !rst_n || !busy_q || b_ordered);
 
-  fv_list_live: assert property (@(posedge clk) !rst_n || !busy_q || cell_q[0].valid);
+  fv_list_live :
+  assert property (@(posedge clk) !rst_n || !busy_q || cell_q[0].valid);
 
 endmodule

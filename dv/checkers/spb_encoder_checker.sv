@@ -5,51 +5,51 @@
 module spb_encoder_checker
   import spb_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Ports
-  input  logic                  job_valid,
-  input  logic                  job_ready,
-  input  spb_job_t              job,
-  input  spb_prof_hdr_t         job_hdr,
-  input  spb_prof_derived_t     job_derived,
-  input  logic                  info_valid,
-  input  logic                  info_ready,
-  input  logic [AXI_DW-1:0]     info_data,
-  input  logic                  info_last,
-  input  logic                  et_req_valid,
-  input  logic                  et_req_ready,
-  input  logic [COPY_W-1:0]     et_req_copy,
-  input  logic [ETAB_AW-1:0]    et_req_addr,
-  input  logic                  et_rsp_valid,
-  input  logic                  rel_valid,
-  input  logic [COPY_W-1:0]     rel_copy,
-  input  logic                  cw_valid,
-  input  logic                  cw_ready,
-  input  logic [AXI_DW-1:0]     cw_data,
-  input  logic                  cw_last,
-  input  logic                  done_valid,
-  input  logic                  done_ready,
-  input  spb_cpl_t              done_cpl,
+  input logic                            job_valid,
+  input logic                            job_ready,
+  input spb_job_t                        job,
+  input spb_prof_hdr_t                   job_hdr,
+  input spb_prof_derived_t               job_derived,
+  input logic                            info_valid,
+  input logic                            info_ready,
+  input logic              [ AXI_DW-1:0] info_data,
+  input logic                            info_last,
+  input logic                            et_req_valid,
+  input logic                            et_req_ready,
+  input logic              [ COPY_W-1:0] et_req_copy,
+  input logic              [ETAB_AW-1:0] et_req_addr,
+  input logic                            et_rsp_valid,
+  input logic                            rel_valid,
+  input logic              [ COPY_W-1:0] rel_copy,
+  input logic                            cw_valid,
+  input logic                            cw_ready,
+  input logic              [ AXI_DW-1:0] cw_data,
+  input logic                            cw_last,
+  input logic                            done_valid,
+  input logic                            done_ready,
+  input spb_cpl_t                        done_cpl,
 
   // Scan pass queues
-  input  logic [1:0]            scan_word_count,
-  input  logic                  scan_word_pop,
-  input  logic [4:0]            scan_par_count,
-  input  logic                  scan_par_pop,
-  input  logic [2:0]            scan_rowq_count,
-  input  logic                  scan_rowq_push,
-  input  logic                  scan_rowq_pop,
-  input  logic [DEG_W-1:0]      scan_row_parity,
+  input logic [      1:0] scan_word_count,
+  input logic             scan_word_pop,
+  input logic [      4:0] scan_par_count,
+  input logic             scan_par_pop,
+  input logic [      2:0] scan_rowq_count,
+  input logic             scan_rowq_push,
+  input logic             scan_rowq_pop,
+  input logic [DEG_W-1:0] scan_row_parity,
 
   // Solve pass
-  input  logic [2:0]            solve_colq_count,
-  input  logic                  solve_colq_pop,
-  input  logic                  solve_col_read,
-  input  logic                  solve_loop_valid,
-  input  logic                  solve_loop_first,
-  input  logic                  solve_loop_last_col
+  input logic [2:0] solve_colq_count,
+  input logic       solve_colq_pop,
+  input logic       solve_col_read,
+  input logic       solve_loop_valid,
+  input logic       solve_loop_first,
+  input logic       solve_loop_last_col
 );
 
   localparam int BEAT_BITS = AXI_DW;
@@ -134,54 +134,78 @@ module spb_encoder_checker
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
-  a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && !job_ready |=> job_valid && $stable(job) && $stable(job_hdr) && $stable(job_derived));
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ) && $stable(
+      job_hdr
+  ) && $stable(
+      job_derived
+  ));
 
-  a_info_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    info_valid && !info_ready |=> info_valid && $stable(info_data) && $stable(info_last));
+  a_info_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) info_valid && !info_ready |=> info_valid && $stable(
+      info_data
+  ) && $stable(
+      info_last
+  ));
 
-  a_et_req_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    et_req_valid && !et_req_ready |=> et_req_valid && $stable(et_req_copy) && $stable(et_req_addr));
+  a_et_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) et_req_valid && !et_req_ready |=> et_req_valid && $stable(
+      et_req_copy
+  ) && $stable(
+      et_req_addr
+  ));
 
-  a_et_rsp_after_req: assert property (@(posedge clk) disable iff (!rst_n)
-    et_req_valid && et_req_ready |-> ##2 et_rsp_valid);
+  a_et_rsp_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n) et_req_valid && et_req_ready |-> ##2 et_rsp_valid);
 
-  a_et_rsp_only_after_req: assert property (@(posedge clk) disable iff (!rst_n)
-    et_rsp_valid |-> $past(et_req_valid && et_req_ready, 2));
+  a_et_rsp_only_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n) et_rsp_valid |-> $past(et_req_valid && et_req_ready, 2));
 
-  a_cw_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    cw_valid && !cw_ready |=> cw_valid && $stable(cw_data) && $stable(cw_last));
+  a_cw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_valid && !cw_ready |=> cw_valid && $stable(
+      cw_data
+  ) && $stable(
+      cw_last
+  ));
 
-  a_done_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid && !done_ready |=> done_valid && $stable(done_cpl));
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid && !done_ready |=> done_valid && $stable(done_cpl));
 
   // ---------------------------------------------------------------------------
   // Job framing
   // ---------------------------------------------------------------------------
-  a_one_job: assert property (@(posedge clk) disable iff (!rst_n)
-    job_ready |-> !busy_q);
+  a_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> !busy_q);
 
-  a_info_last: assert property (@(posedge clk) disable iff (!rst_n)
+  a_info_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
     info_valid && info_ready |-> busy_q && !refused_q && info_seen_q < info_beats_q
                                 && info_last == (info_seen_q == info_beats_q - 1));
 
-  a_et_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_et_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
     et_req_valid |-> busy_q && !refused_q && et_req_copy == copy_q
                      && int'(et_req_addr) == req_seen_q && req_seen_q < words_q);
 
-  a_rel_once: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rel_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rel_valid |-> busy_q && !rel_seen_q && rel_copy == copy_q && (refused_q || rsp_seen_q == words_q));
 
-  a_no_rsp_after_rel: assert property (@(posedge clk) disable iff (!rst_n)
-    et_rsp_valid |-> !rel_seen_q);
+  a_no_rsp_after_rel :
+  assert property (@(posedge clk) disable iff (!rst_n) et_rsp_valid |-> !rel_seen_q);
 
-  a_cw_last: assert property (@(posedge clk) disable iff (!rst_n)
+  a_cw_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cw_valid && cw_ready |-> busy_q && !refused_q && cw_last == (cw_seen_q == cw_beats_q - 1));
 
-  a_done_after_stream: assert property (@(posedge clk) disable iff (!rst_n)
+  a_done_after_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
     done_valid |-> busy_q && (rel_seen_q || rel_valid) && (refused_q || (cw_seen_q == cw_beats_q && cols_seen_q == rows_q)));
 
-  a_done_status: assert property (@(posedge clk) disable iff (!rst_n)
+  a_done_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
     done_valid |-> done_cpl.op == OP_ENCODE && done_cpl.iters == '0 && !done_cpl.harq_erased
                    && (done_cpl.status == ST_BAD_PROFILE) == refused_q
                    && (done_cpl.status == ST_CONVERGED) == !refused_q
@@ -190,60 +214,61 @@ module spb_encoder_checker
   // ---------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------
-  a_word_bounds: assert property (@(posedge clk) disable iff (!rst_n)
-    scan_word_count <= 2'd2);
+  a_word_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_word_count <= 2'd2);
 
-  a_word_pop: assert property (@(posedge clk) disable iff (!rst_n)
-    scan_word_pop |-> scan_word_count != '0);
+  a_word_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_word_pop |-> scan_word_count != '0);
 
-  a_par_bounds: assert property (@(posedge clk) disable iff (!rst_n)
-    scan_par_count <= 5'd16);
+  a_par_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_par_count <= 5'd16);
 
-  a_par_pop: assert property (@(posedge clk) disable iff (!rst_n)
-    scan_par_pop |-> scan_par_count != '0);
+  a_par_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_par_pop |-> scan_par_count != '0);
 
-  a_rowq_bounds: assert property (@(posedge clk) disable iff (!rst_n)
-    scan_rowq_count <= 3'd4);
+  a_rowq_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_rowq_count <= 3'd4);
 
-  a_rowq_pop: assert property (@(posedge clk) disable iff (!rst_n)
-    scan_rowq_pop |-> scan_rowq_count != '0);
+  a_rowq_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_rowq_pop |-> scan_rowq_count != '0);
 
-  a_row_has_pivot: assert property (@(posedge clk) disable iff (!rst_n)
-    scan_rowq_push |-> scan_row_parity != '0);
+  a_row_has_pivot :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_rowq_push |-> scan_row_parity != '0);
 
-  a_colq_bounds: assert property (@(posedge clk) disable iff (!rst_n)
-    solve_colq_count <= 3'd4);
+  a_colq_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_colq_count <= 3'd4);
 
-  a_colq_pop: assert property (@(posedge clk) disable iff (!rst_n)
-    solve_colq_pop |-> solve_colq_count != '0);
+  a_colq_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_colq_pop |-> solve_colq_count != '0);
 
   // ---------------------------------------------------------------------------
   // Solve rate
   // ---------------------------------------------------------------------------
   // Once the first column is in the loop, a slot enters it every cycle until
   // the final column, so a column of weight 2 takes exactly one cycle.
-  a_solve_gapless: assert property (@(posedge clk) disable iff (!rst_n)
-    solve_loop_valid && !solve_loop_last_col |=> solve_loop_valid);
+  a_solve_gapless :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_loop_valid && !solve_loop_last_col |=> solve_loop_valid);
 
-  a_solve_after_scan: assert property (@(posedge clk) disable iff (!rst_n)
+  a_solve_after_scan :
+  assert property (@(posedge clk) disable iff (!rst_n)
     solve_col_read |-> busy_q && !refused_q && rsp_seen_q == words_q);
 
-  c_refused: cover property (@(posedge clk) disable iff (!rst_n)
-    done_valid && done_ready && done_cpl.status == ST_BAD_PROFILE);
+  c_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done_ready && done_cpl.status == ST_BAD_PROFILE);
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_info_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    info_valid && !info_ready);
+  c_info_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) info_valid && !info_ready);
 
-  c_cw_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    cw_valid && !cw_ready);
+  c_cw_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) cw_valid && !cw_ready);
 
-  c_edge_table_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    et_req_valid && !et_req_ready);
+  c_edge_table_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) et_req_valid && !et_req_ready);
 
-  c_done_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    done_valid && !done_ready);
+  c_done_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && !done_ready);
 
 endmodule

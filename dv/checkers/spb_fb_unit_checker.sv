@@ -6,37 +6,37 @@ module spb_fb_unit_checker
   import spb_pkg::*;
   import spb_cn_pkg::*;
 (
-  input logic                                           clk,
-  input logic                                           rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input logic                                           in_valid,
-  input logic                                           in_ready,
-  input spb_msg_t                                       in_msg,
-  input spb_engine_cfg_t                                in_cfg,
-  input spb_edge_tag_t                                  in_tag,
-  input logic                                           out_valid,
-  input logic                                           out_ready,
-  input spb_msg_t                                       out_msg,
-  input spb_edge_tag_t                                  out_tag,
+  input logic            in_valid,
+  input logic            in_ready,
+  input spb_msg_t        in_msg,
+  input spb_engine_cfg_t in_cfg,
+  input spb_edge_tag_t   in_tag,
+  input logic            out_valid,
+  input logic            out_ready,
+  input spb_msg_t        out_msg,
+  input spb_edge_tag_t   out_tag,
 
-  input logic                                           in_take,
-  input logic            [FB_INDEX_W-1:0]               in_index,
-  input logic            [FB_ROWS-1:0]                  row_active_q,
-  input logic            [FB_ROWS-1:0]                  row_open_q,
-  input logic [FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
-  input logic            [FB_ROW_W-1:0]                 row_head_q,
+  input logic                                              in_take,
+  input logic [FB_INDEX_W-1:0]                             in_index,
+  input logic [   FB_ROWS-1:0]                             row_active_q,
+  input logic [   FB_ROWS-1:0]                             row_open_q,
+  input logic [   FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
+  input logic [  FB_ROW_W-1:0]                             row_head_q,
 
-  input logic                                           sel_valid_q,
-  input logic            [FB_ROW_W-1:0]                 sel_row_q,
-  input spb_fb_msg_id_t                                 sel_a_q,
-  input spb_fb_msg_id_t                                 sel_b_q,
-  input logic                                           op_valid_q,
-  input logic            [FB_ENGINE_W-1:0]              op_engine_q,
-  input logic            [FB_ENGINES-1:0]               engine_in_ready,
+  input logic                             sel_valid_q,
+  input logic           [   FB_ROW_W-1:0] sel_row_q,
+  input spb_fb_msg_id_t                   sel_a_q,
+  input spb_fb_msg_id_t                   sel_b_q,
+  input logic                             op_valid_q,
+  input logic           [FB_ENGINE_W-1:0] op_engine_q,
+  input logic           [ FB_ENGINES-1:0] engine_in_ready,
 
-  input logic                                           wb_take,
-  input spb_fb_key_t                                    wb_key,
-  input logic                                           retire
+  input logic        wb_take,
+  input spb_fb_key_t wb_key,
+  input logic        retire
 );
 
   localparam int DEPTH = 64;
@@ -46,7 +46,7 @@ module spb_fb_unit_checker
   // ---------------------------------------------------------------------------
   function automatic logic valid_msg(input spb_msg_t msg, input int nm);
     for (int k = 1; k < NM_MAX; k++) begin
-      if (k < nm && msg.entry[k].cost < msg.entry[k - 1].cost) begin
+      if (k < nm && msg.entry[k].cost < msg.entry[k-1].cost) begin
         return 1'b0;
       end
     end
@@ -57,7 +57,7 @@ module spb_fb_unit_checker
         end
       end
     end
-    return msg.comp >= msg.entry[nm - 1].cost;
+    return msg.comp >= msg.entry[nm-1].cost;
   endfunction
 
   // Settings of the edges in flight, one per edge in arrival order
@@ -102,56 +102,69 @@ module spb_fb_unit_checker
   // ---------------------------------------------------------------------------
   // Handshakes and rows
   // ---------------------------------------------------------------------------
-  a_in_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready |=> in_valid && $stable(in_msg) && $stable(in_cfg) && $stable(in_tag))
-    else $error("fb input changed while stalled");
+  a_in_hold:
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid && $stable(
+      in_msg
+  ) && $stable(
+      in_cfg
+  ) && $stable(
+      in_tag
+  ))
+  else $error("fb input changed while stalled");
 
-  a_out_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_msg) && $stable(out_tag))
-    else $error("fb output changed while stalled");
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+      out_msg
+  ) && $stable(
+      out_tag
+  ))
+  else $error("fb output changed while stalled");
 
-  a_in_msg: assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> valid_msg(in_msg, int'(in_cfg.nm)) && (in_msg.entry[0].cost == '0))
-    else $error("fb input is not a valid message with entry 0 at cost 0");
+  a_in_msg :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> valid_msg(
+      in_msg, int'(in_cfg.nm)
+  ) && (in_msg.entry[0].cost == '0))
+  else $error("fb input is not a valid message with entry 0 at cost 0");
 
-  a_out_msg: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> out_ok)
-    else $error("fb output is not a valid message");
+  a_out_msg :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_ok)
+  else $error("fb output is not a valid message");
 
-  a_row_pos: assert property (@(posedge clk) disable iff (!rst_n)
-    in_take |-> in_tag.pos == in_index)
-    else $error("fb edge position out of order");
+  a_row_pos :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> in_tag.pos == in_index)
+  else $error("fb edge position out of order");
 
-  a_row_degree: assert property (@(posedge clk) disable iff (!rst_n)
+  a_row_degree :
+  assert property (@(posedge clk) disable iff (!rst_n)
     in_take |-> (in_tag.pos_last ? (int'(in_index) >= 1) : (int'(in_index) < ROW_DEG_MAX - 1)))
-    else $error("fb row degree outside 2 to 12");
+  else $error("fb row degree outside 2 to 12");
 
-  a_retire_closed: assert property (@(posedge clk) disable iff (!rst_n)
-    retire |-> row_active_q[row_head_q] && !row_open_q[row_head_q])
-    else $error("fb retires a row that is not complete");
+  a_retire_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> row_active_q[row_head_q] && !row_open_q[row_head_q])
+  else $error("fb retires a row that is not complete");
 
   // ---------------------------------------------------------------------------
   // Issue and write-back
   // ---------------------------------------------------------------------------
-  a_operands_done: assert property (@(posedge clk) disable iff (!rst_n)
-    sel_valid_q |-> operands_done)
-    else $error("fb step reads an operand that is not written yet");
+  a_operands_done :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid_q |-> operands_done)
+  else $error("fb step reads an operand that is not written yet");
 
-  a_issue_taken: assert property (@(posedge clk) disable iff (!rst_n)
-    op_valid_q |-> engine_in_ready[op_engine_q])
-    else $error("fb step not taken by engine %0d when its operands arrive", op_engine_q);
+  a_issue_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid_q |-> engine_in_ready[op_engine_q])
+  else $error("fb step not taken by engine %0d when its operands arrive", op_engine_q);
 
-  a_result_fresh: assert property (@(posedge clk) disable iff (!rst_n)
-    wb_take |-> result_fresh)
-    else $error("fb result written twice or to a row not in flight");
+  a_result_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_take |-> result_fresh)
+  else $error("fb result written twice or to a row not in flight");
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_in_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready);
+  c_in_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready);
 
-  c_out_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready);
+  c_out_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
 
 endmodule

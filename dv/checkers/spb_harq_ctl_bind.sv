@@ -3,14 +3,14 @@
 // =============================================================================
 
 bind spb_harq_ctl spb_harq_ctl_checker u_harq_ctl_checker (
-  .clk        (clk),
-  .rst_n      (rst_n),
-  .lock_grant (lock_grant),
-  .lock_proc  (lock_proc),
-  .wb_begin   (wb_begin),
-  .wb_proc    (wb_proc),
-  .rel_valid  (rel_valid),
-  .rel_proc   (rel_proc),
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .lock_grant  (lock_grant),
+  .lock_proc   (lock_proc),
+  .wb_begin    (wb_begin),
+  .wb_proc     (wb_proc),
+  .rel_valid   (rel_valid),
+  .rel_proc    (rel_proc),
   .lock_req    (lock_req),
   .lock_slot   (lock_slot),
   .lock_gen    (lock_gen),

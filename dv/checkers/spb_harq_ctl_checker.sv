@@ -5,23 +5,23 @@
 module spb_harq_ctl_checker
   import spb_pkg::*;
 (
-  input  logic                clk,
-  input  logic                rst_n,
-  input  logic                lock_grant,
-  input  logic [HARQ_W-1:0]   lock_proc,
-  input  logic                wb_begin,
-  input  logic [HARQ_W-1:0]   wb_proc,
-  input  logic                rel_valid,
-  input  logic [HARQ_W-1:0]   rel_proc,
-  input  logic                lock_req,
-  input  logic [SLOT_W-1:0]   lock_slot,
-  input  logic [GEN_W-1:0]    lock_gen,
-  input  logic                commit_valid,
-  input  logic [SLOT_W-1:0]   commit_slot,
-  input  logic [GEN_W-1:0]    commit_gen,
-  input  logic [NUM_HARQ-1:0] valid_q,
-  input  logic [NUM_HARQ-1:0] stale,
-  input  logic                rel_ok
+  input logic                clk,
+  input logic                rst_n,
+  input logic                lock_grant,
+  input logic [  HARQ_W-1:0] lock_proc,
+  input logic                wb_begin,
+  input logic [  HARQ_W-1:0] wb_proc,
+  input logic                rel_valid,
+  input logic [  HARQ_W-1:0] rel_proc,
+  input logic                lock_req,
+  input logic [  SLOT_W-1:0] lock_slot,
+  input logic [   GEN_W-1:0] lock_gen,
+  input logic                commit_valid,
+  input logic [  SLOT_W-1:0] commit_slot,
+  input logic [   GEN_W-1:0] commit_gen,
+  input logic [NUM_HARQ-1:0] valid_q,
+  input logic [NUM_HARQ-1:0] stale,
+  input logic                rel_ok
 );
 
   // Holders, from the grants and releases
@@ -41,31 +41,32 @@ module spb_harq_ctl_checker
     end
   end
 
-  a_grant_free: assert property (@(posedge clk) disable iff (!rst_n)
-    lock_grant |-> !locked[lock_proc]);
+  a_grant_free :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_grant |-> !locked[lock_proc]);
 
-  a_grant_takes: assert property (@(posedge clk) disable iff (!rst_n)
-    lock_grant |=> locked[$past(lock_proc)]);
+  a_grant_takes :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_grant |=> locked[$past(lock_proc)]);
 
-  a_release_held: assert property (@(posedge clk) disable iff (!rst_n)
-    rel_valid |-> locked[rel_proc]);
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> locked[rel_proc]);
 
-  a_release_frees: assert property (@(posedge clk) disable iff (!rst_n)
-    rel_valid |=> !locked[$past(rel_proc)]);
+  a_release_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |=> !locked[$past(rel_proc)]);
 
-  a_write_held: assert property (@(posedge clk) disable iff (!rst_n)
-    wb_begin |-> locked[wb_proc]);
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_begin |-> locked[wb_proc]);
 
   // A job of the new generation reaches the lock only after the commit event
-  a_commit_before_lock: assert property (@(posedge clk) disable iff (!rst_n)
+  a_commit_before_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
     commit_valid && lock_req |-> !(lock_slot == commit_slot && lock_gen == commit_gen));
 
-  a_stale_cleared: assert property (@(posedge clk) disable iff (!rst_n)
-    |stale |=> (valid_q & $past(stale)) == '0);
+  a_stale_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) |stale |=> (valid_q & $past(stale)) == '0);
 
   // One stream at a time, so at most one holder
-  a_one_holder: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(locked));
+  a_one_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(locked));
 
   // Write-back begun per process, from the ports
   logic [NUM_HARQ-1:0] wb_begun_q;
@@ -86,16 +87,16 @@ module spb_harq_ctl_checker
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_lock_grant: cover property (@(posedge clk) disable iff (!rst_n)
-    lock_grant);
+  c_lock_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) lock_grant);
 
-  c_write_back: cover property (@(posedge clk) disable iff (!rst_n)
-    wb_begin);
+  c_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_begin);
 
-  c_stale_tag: cover property (@(posedge clk) disable iff (!rst_n)
-    |(stale & valid_q));
+  c_stale_tag :
+  cover property (@(posedge clk) disable iff (!rst_n) |(stale & valid_q));
 
-  c_write_back_abandoned: cover property (@(posedge clk) disable iff (!rst_n)
-    rel_valid && !rel_ok && wb_begun_q[rel_proc]);
+  c_write_back_abandoned :
+  cover property (@(posedge clk) disable iff (!rst_n) rel_valid && !rel_ok && wb_begun_q[rel_proc]);
 
 endmodule

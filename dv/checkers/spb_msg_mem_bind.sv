@@ -3,24 +3,24 @@
 // =============================================================================
 
 bind spb_msg_mem spb_msg_mem_checker #(
-  .NUM_RD    (NUM_RD),
-  .NUM_WR    (NUM_WR),
-  .ROB_DEPTH (ROB_DEPTH),
-  .WR_USER_W (WR_USER_W)
+  .NUM_RD   (NUM_RD),
+  .NUM_WR   (NUM_WR),
+  .ROB_DEPTH(ROB_DEPTH),
+  .WR_USER_W(WR_USER_W)
 ) u_msg_mem_checker (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .rd_req_valid (rd_req_valid),
-  .rd_req_ready (rd_req_ready),
-  .rd_req_addr  (rd_req_addr),
-  .rd_rsp_valid (rd_rsp_valid),
-  .rd_rsp_ready (rd_rsp_ready),
-  .rd_rsp_data  (rd_rsp_data),
-  .wr_req_valid (wr_req_valid),
-  .wr_req_ready (wr_req_ready),
-  .wr_req_addr  (wr_req_addr),
-  .wr_req_data  (wr_req_data),
-  .wr_req_user  (wr_req_user),
-  .wr_done      (wr_done),
-  .wr_done_user (wr_done_user)
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .rd_req_valid(rd_req_valid),
+  .rd_req_ready(rd_req_ready),
+  .rd_req_addr (rd_req_addr),
+  .rd_rsp_valid(rd_rsp_valid),
+  .rd_rsp_ready(rd_rsp_ready),
+  .rd_rsp_data (rd_rsp_data),
+  .wr_req_valid(wr_req_valid),
+  .wr_req_ready(wr_req_ready),
+  .wr_req_addr (wr_req_addr),
+  .wr_req_data (wr_req_data),
+  .wr_req_user (wr_req_user),
+  .wr_done     (wr_done),
+  .wr_done_user(wr_done_user)
 );

@@ -10,21 +10,21 @@ module spb_msg_mem_checker
   parameter int ROB_DEPTH = 8,
   parameter int WR_USER_W = 4
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
-  input  logic          [NUM_RD-1:0]           rd_req_valid,
-  input  logic          [NUM_RD-1:0]           rd_req_ready,
-  input  logic          [NUM_RD-1:0][MSG_AW-1:0] rd_req_addr,
-  input  logic          [NUM_RD-1:0]           rd_rsp_valid,
-  input  logic          [NUM_RD-1:0]           rd_rsp_ready,
-  input  spb_msg_word_t [NUM_RD-1:0]           rd_rsp_data,
-  input  logic          [NUM_WR-1:0]           wr_req_valid,
-  input  logic          [NUM_WR-1:0]           wr_req_ready,
-  input  logic          [NUM_WR-1:0][MSG_AW-1:0] wr_req_addr,
-  input  spb_msg_word_t [NUM_WR-1:0]           wr_req_data,
-  input  logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_req_user,
-  input  logic          [NUM_WR-1:0]           wr_done,
-  input  logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user
+  input logic                                      clk,
+  input logic                                      rst_n,
+  input logic          [NUM_RD-1:0]                rd_req_valid,
+  input logic          [NUM_RD-1:0]                rd_req_ready,
+  input logic          [NUM_RD-1:0][   MSG_AW-1:0] rd_req_addr,
+  input logic          [NUM_RD-1:0]                rd_rsp_valid,
+  input logic          [NUM_RD-1:0]                rd_rsp_ready,
+  input spb_msg_word_t [NUM_RD-1:0]                rd_rsp_data,
+  input logic          [NUM_WR-1:0]                wr_req_valid,
+  input logic          [NUM_WR-1:0]                wr_req_ready,
+  input logic          [NUM_WR-1:0][   MSG_AW-1:0] wr_req_addr,
+  input spb_msg_word_t [NUM_WR-1:0]                wr_req_data,
+  input logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_req_user,
+  input logic          [NUM_WR-1:0]                wr_done,
+  input logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user
 );
 
   // Reads in flight per requester, writes not yet in a bank queue per writer
@@ -42,23 +42,27 @@ module spb_msg_mem_checker
     end else begin
       for (int r = 0; r < NUM_RD; r++) begin
         if (rd_rsp_valid[r] && rd_rsp_ready[r]) begin
-          a_rsp_requested: assert (reads_open[r] > 0)
-            else $error("reader %0d gets a response it never requested", r);
+          a_rsp_requested :
+          assert (reads_open[r] > 0)
+          else $error("reader %0d gets a response it never requested", r);
           reads_open[r]--;
         end
         if (rd_req_valid[r] && rd_req_ready[r]) begin
           reads_open[r]++;
         end
-        a_rob_bound: assert (reads_open[r] <= ROB_DEPTH)
-          else $error("reader %0d has %0d reads in flight", r, reads_open[r]);
+        a_rob_bound :
+        assert (reads_open[r] <= ROB_DEPTH)
+        else $error("reader %0d has %0d reads in flight", r, reads_open[r]);
       end
       for (int w = 0; w < NUM_WR; w++) begin
         if (wr_done[w]) begin
-          a_done_requested: assert (writes_open[w].size() != 0)
-            else $error("writer %0d done without a request", w);
+          a_done_requested :
+          assert (writes_open[w].size() != 0)
+          else $error("writer %0d done without a request", w);
           if (writes_open[w].size() != 0) begin
-            a_done_order: assert (writes_open[w].pop_front() == wr_done_user[w])
-              else $error("writer %0d done out of order", w);
+            a_done_order :
+            assert (writes_open[w].pop_front() == wr_done_user[w])
+            else $error("writer %0d done out of order", w);
           end
         end
         if (wr_req_valid[w] && wr_req_ready[w]) begin
@@ -69,29 +73,42 @@ module spb_msg_mem_checker
   end
 
   for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
-    a_req_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid[r] && !rd_req_ready[r] |=> rd_req_valid[r] && $stable(rd_req_addr[r]));
+    a_req_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[r] && !rd_req_ready[r] |=> rd_req_valid[r] && $stable(
+        rd_req_addr[r]
+    ));
 
-    a_rsp_hold: assert property (@(posedge clk) disable iff (!rst_n)
-      rd_rsp_valid[r] && !rd_rsp_ready[r] |=> rd_rsp_valid[r] && $stable(rd_rsp_data[r]));
+    a_rsp_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_rsp_valid[r] && !rd_rsp_ready[r] |=> rd_rsp_valid[r] && $stable(
+        rd_rsp_data[r]
+    ));
   end
 
   for (genvar w = 0; w < NUM_WR; w++) begin : g_wr
-    a_req_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    a_req_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
       wr_req_valid[w] && !wr_req_ready[w] |=>
-        wr_req_valid[w] && $stable(wr_req_addr[w]) && $stable(wr_req_data[w]) && $stable(wr_req_user[w]));
+        wr_req_valid[w] && $stable(
+        wr_req_addr[w]
+    ) && $stable(
+        wr_req_data[w]
+    ) && $stable(
+        wr_req_user[w]
+    ));
   end
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_rd_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    |(rd_req_valid & ~rd_req_ready));
+  c_rd_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) |(rd_req_valid & ~rd_req_ready));
 
-  c_rsp_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    |(rd_rsp_valid & ~rd_rsp_ready));
+  c_rsp_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) |(rd_rsp_valid & ~rd_rsp_ready));
 
-  c_wr_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    |(wr_req_valid & ~wr_req_ready));
+  c_wr_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) |(wr_req_valid & ~wr_req_ready));
 
 endmodule

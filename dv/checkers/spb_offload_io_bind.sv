@@ -3,17 +3,17 @@
 // =============================================================================
 
 bind spb_offload_io spb_offload_io_checker u_offload_io_checker (
-  .clk                  (clk),
-  .rst_n                (rst_n),
-  .core_job_valid       (core_job_valid),
-  .core_job_ready       (core_job_ready),
-  .core_job             (core_job),
-  .core_llr_valid       (core_llr_valid),
-  .core_llr_ready       (core_llr_ready),
-  .core_llr_data        (core_llr_data),
-  .core_llr_last        (core_llr_last),
-  .core_llr_abort       (core_llr_abort),
-  .core_llr_cause       (core_llr_cause),
-  .accepted_inc         (accepted_inc),
-  .completed_inc        (completed_inc)
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .core_job_valid(core_job_valid),
+  .core_job_ready(core_job_ready),
+  .core_job      (core_job),
+  .core_llr_valid(core_llr_valid),
+  .core_llr_ready(core_llr_ready),
+  .core_llr_data (core_llr_data),
+  .core_llr_last (core_llr_last),
+  .core_llr_abort(core_llr_abort),
+  .core_llr_cause(core_llr_cause),
+  .accepted_inc  (accepted_inc),
+  .completed_inc (completed_inc)
 );

@@ -5,19 +5,19 @@
 module spb_offload_io_checker
   import spb_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  logic                                core_job_valid,
-  input  logic                                core_job_ready,
-  input  spb_job_t                            core_job,
-  input  logic                                core_llr_valid,
-  input  logic                                core_llr_ready,
-  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data,
-  input  logic                                core_llr_last,
-  input  logic                                core_llr_abort,
-  input  spb_cause_e                          core_llr_cause,
-  input  logic                                accepted_inc,
-  input  logic                                completed_inc
+  input logic                                      clk,
+  input logic                                      rst_n,
+  input logic                                      core_job_valid,
+  input logic                                      core_job_ready,
+  input spb_job_t                                  core_job,
+  input logic                                      core_llr_valid,
+  input logic                                      core_llr_ready,
+  input logic       [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data,
+  input logic                                      core_llr_last,
+  input logic                                      core_llr_abort,
+  input spb_cause_e                                core_llr_cause,
+  input logic                                      accepted_inc,
+  input logic                                      completed_inc
 );
 
   // ---------------------------------------------------------------------------
@@ -30,21 +30,30 @@ module spb_offload_io_checker
     reset_held_q <= !rst_n;
   end
 
-  a_reset_quiet: assert property (@(posedge clk)
-    !rst_n && reset_held_q |-> !core_job_valid && !core_llr_valid);
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_held_q |-> !core_job_valid && !core_llr_valid);
 
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
-  a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    core_job_valid && !core_job_ready |=> core_job_valid && $stable(core_job));
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) core_job_valid && !core_job_ready |=> core_job_valid && $stable(
+      core_job
+  ));
 
-  a_llr_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    core_llr_valid && !core_llr_ready |=> core_llr_valid && $stable(core_llr_data) && $stable(core_llr_last)
-                                          && $stable(core_llr_abort) && $stable(core_llr_cause));
+  a_llr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) core_llr_valid && !core_llr_ready |=> core_llr_valid && $stable(
+      core_llr_data
+  ) && $stable(
+      core_llr_last
+  ) && $stable(
+      core_llr_abort
+  ) && $stable(
+      core_llr_cause
+  ));
 
-  a_abort_last: assert property (@(posedge clk) disable iff (!rst_n)
-    core_llr_valid && core_llr_abort |-> core_llr_last);
+  a_abort_last :
+  assert property (@(posedge clk) disable iff (!rst_n) core_llr_valid && core_llr_abort |-> core_llr_last);
 
   // ---------------------------------------------------------------------------
   // One record per accepted job
@@ -59,19 +68,19 @@ module spb_offload_io_checker
     end
   end
 
-  a_record_of_job: assert property (@(posedge clk) disable iff (!rst_n)
-    completed_inc |-> in_flight_q != '0 || accepted_inc);
+  a_record_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n) completed_inc |-> in_flight_q != '0 || accepted_inc);
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_job_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    core_job_valid && !core_job_ready);
+  c_job_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) core_job_valid && !core_job_ready);
 
-  c_llr_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    core_llr_valid && !core_llr_ready);
+  c_llr_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) core_llr_valid && !core_llr_ready);
 
-  c_llr_abort: cover property (@(posedge clk) disable iff (!rst_n)
-    core_llr_valid && core_llr_ready && core_llr_abort);
+  c_llr_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) core_llr_valid && core_llr_ready && core_llr_abort);
 
 endmodule

@@ -5,18 +5,21 @@
 module spb_profile_mgr_mon
   import spb_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                                 acc_valid,
-  input  logic                                 acc_ready,
-  input  logic [SLOT_W-1:0]                    acc_slot,
-  input  logic [COPY_W-1:0]                    acc_copy,
-  input  logic [NUM_REL_PORTS-1:0]             rel_valid,
-  input  logic [NUM_REL_PORTS-1:0][COPY_W-1:0] rel_copy
+  input logic                                 acc_valid,
+  input logic                                 acc_ready,
+  input logic [       SLOT_W-1:0]             acc_slot,
+  input logic [       COPY_W-1:0]             acc_copy,
+  input logic [NUM_REL_PORTS-1:0]             rel_valid,
+  input logic [NUM_REL_PORTS-1:0][COPY_W-1:0] rel_copy
 );
 
-  import "DPI-C" function void spb_mon_accept(input int slot, input int copy);
+  import "DPI-C" function void spb_mon_accept(
+    input int slot,
+    input int copy
+  );
   import "DPI-C" function void spb_mon_release(input int copy);
 
   // ---------------------------------------------------------------------------
@@ -71,16 +74,16 @@ module spb_profile_mgr_mon
 
   assign other_copy = acc_copy ^ COPY_W'(1);
 
-  a_acc_slot: assert property (@(posedge clk) disable iff (!rst_n)
-    acc_valid && acc_ready |-> acc_copy[COPY_W-1:1] == acc_slot)
-    else $error("slot %0d accepted on copy %0d of another slot", acc_slot, acc_copy);
+  a_acc_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid && acc_ready |-> acc_copy[COPY_W-1:1] == acc_slot)
+  else $error("slot %0d accepted on copy %0d of another slot", acc_slot, acc_copy);
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
   // A job takes the new copy while a job on the old copy of its slot still
   // holds it, so a commit landed over a frame in flight
-  c_commit_over_reference: cover property (@(posedge clk) disable iff (!rst_n)
-    acc_valid && acc_ready && count_q[other_copy] != 0);
+  c_commit_over_reference :
+  cover property (@(posedge clk) disable iff (!rst_n) acc_valid && acc_ready && count_q[other_copy] != 0);
 
 endmodule

@@ -5,34 +5,34 @@
 module spb_profile_mgr_ref_checker
   import spb_pkg::*;
 (
-  input  logic                                      clk,
-  input  logic                                      rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Acceptance and release
-  input  logic                                      acc_valid,
-  input  logic                                      acc_ready,
-  input  logic [COPY_W-1:0]                         acc_copy,
-  input  logic [NUM_REL_PORTS-1:0]                  rel_valid,
-  input  logic [NUM_REL_PORTS-1:0][COPY_W-1:0]      rel_copy,
+  input logic                                 acc_valid,
+  input logic                                 acc_ready,
+  input logic [       COPY_W-1:0]             acc_copy,
+  input logic [NUM_REL_PORTS-1:0]             rel_valid,
+  input logic [NUM_REL_PORTS-1:0][COPY_W-1:0] rel_copy,
 
   // Copy state
-  input  logic [NUM_COPIES-1:0][REF_W-1:0]          copy_count_q,
-  input  spb_shadow_state_e [NUM_COPIES-1:0]        copy_state_q,
-  input  logic [NUM_SLOTS-1:0]                      slot_active_q,
+  input logic              [NUM_COPIES-1:0][REF_W-1:0] copy_count_q,
+  input spb_shadow_state_e [NUM_COPIES-1:0]            copy_state_q,
+  input logic              [ NUM_SLOTS-1:0]            slot_active_q,
 
   // Commands and writers
-  input  logic                                      cmd_commit,
-  input  logic                                      cmd_validate,
-  input  logic                                      header_write,
-  input  logic [COPY_W-1:0]                         reg_shadow,
-  input  logic                                      val_active_q,
-  input  logic [COPY_W-1:0]                         val_copy_q,
-  input  logic                                      val_ram_req,
-  input  logic                                      val_ram_we,
-  input  logic                                      edge_busy,
-  input  logic [SLOT_W-1:0]                         edge_slot_q,
-  input  logic [COPY_W-1:0]                         edge_copy_q,
-  input  logic                                      edge_dirty
+  input logic              cmd_commit,
+  input logic              cmd_validate,
+  input logic              header_write,
+  input logic [COPY_W-1:0] reg_shadow,
+  input logic              val_active_q,
+  input logic [COPY_W-1:0] val_copy_q,
+  input logic              val_ram_req,
+  input logic              val_ram_we,
+  input logic              edge_busy,
+  input logic [SLOT_W-1:0] edge_slot_q,
+  input logic [COPY_W-1:0] edge_copy_q,
+  input logic              edge_dirty
 );
 
   // ---------------------------------------------------------------------------
@@ -103,69 +103,77 @@ module spb_profile_mgr_ref_checker
   // Counts follow the jobs
   // ---------------------------------------------------------------------------
   for (genvar c = 0; c < NUM_COPIES; c++) begin : g_copy
-    a_count_tallied: assert property (@(posedge clk) disable iff (!rst_n)
-      count_tallied[c])
-      else $error("copy %0d count %0d, jobs holding it %0d", c, copy_count_q[c], tally_q[c]);
+    a_count_tallied :
+    assert property (@(posedge clk) disable iff (!rst_n) count_tallied[c])
+    else $error("copy %0d count %0d, jobs holding it %0d", c, copy_count_q[c], tally_q[c]);
 
-    a_validating_free: assert property (@(posedge clk) disable iff (!rst_n)
+    a_validating_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
       copy_state_q[c] == SHADOW_VALIDATING |-> copy_count_q[c] == '0 && slot_active_q[c / 2] != c[0])
-      else $error("copy %0d validating while active or referenced", c);
+    else $error("copy %0d validating while active or referenced", c);
   end
 
   // ---------------------------------------------------------------------------
   // Commands and writes only on a free shadow
   // ---------------------------------------------------------------------------
-  a_commit_free: assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_commit |-> shadow_free)
-    else $error("commit accepted on busy shadow %0d", reg_shadow);
+  a_commit_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_commit |-> shadow_free)
+  else $error("commit accepted on busy shadow %0d", reg_shadow);
 
-  a_validate_free: assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_validate |-> shadow_free)
-    else $error("validation accepted on busy shadow %0d", reg_shadow);
+  a_validate_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_validate |-> shadow_free)
+  else $error("validation accepted on busy shadow %0d", reg_shadow);
 
-  a_header_free: assert property (@(posedge clk) disable iff (!rst_n)
-    header_write |-> shadow_free)
-    else $error("header write to busy shadow %0d", reg_shadow);
+  a_header_free :
+  assert property (@(posedge clk) disable iff (!rst_n) header_write |-> shadow_free)
+  else $error("header write to busy shadow %0d", reg_shadow);
 
-  a_val_owned: assert property (@(posedge clk) disable iff (!rst_n)
-    val_active_q |-> val_owned)
-    else $error("validation of copy %0d not in VALIDATING", val_copy_q);
+  a_val_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) val_active_q |-> val_owned)
+  else $error("validation of copy %0d not in VALIDATING", val_copy_q);
 
-  a_val_write_owned: assert property (@(posedge clk) disable iff (!rst_n)
-    val_ram_req && val_ram_we |-> val_write_owned)
-    else $error("validation wrote copy %0d outside its own validation", val_copy_q);
+  a_val_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) val_ram_req && val_ram_we |-> val_write_owned)
+  else $error("validation wrote copy %0d outside its own validation", val_copy_q);
 
-  a_edge_owned: assert property (@(posedge clk) disable iff (!rst_n)
-    edge_busy |-> edge_owned)
-    else $error("EDGE_DATA access on copy %0d, not a free shadow", edge_copy_q);
+  a_edge_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_busy |-> edge_owned)
+  else $error("EDGE_DATA access on copy %0d, not a free shadow", edge_copy_q);
 
-  a_edge_write_owned: assert property (@(posedge clk) disable iff (!rst_n)
-    edge_dirty |-> edge_busy && edge_owned)
-    else $error("EDGE_DATA wrote copy %0d, not a free shadow", edge_copy_q);
+  a_edge_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_dirty |-> edge_busy && edge_owned)
+  else $error("EDGE_DATA wrote copy %0d, not a free shadow", edge_copy_q);
 
 `endif
 
   // ---------------------------------------------------------------------------
   // Properties for formal proof, one expression each
   // ---------------------------------------------------------------------------
-  fv_count_tallied: assert property (@(posedge clk) !rst_n || &count_tallied);
+  fv_count_tallied :
+  assert property (@(posedge clk) !rst_n || &count_tallied);
 
-  fv_validating_free: assert property (@(posedge clk) !rst_n || &validating_free);
+  fv_validating_free :
+  assert property (@(posedge clk) !rst_n || &validating_free);
 
-  fv_commit_free: assert property (@(posedge clk) !rst_n || !cmd_commit || shadow_free);
+  fv_commit_free :
+  assert property (@(posedge clk) !rst_n || !cmd_commit || shadow_free);
 
-  fv_validate_free: assert property (@(posedge clk) !rst_n || !cmd_validate || shadow_free);
+  fv_validate_free :
+  assert property (@(posedge clk) !rst_n || !cmd_validate || shadow_free);
 
-  fv_header_free: assert property (@(posedge clk) !rst_n || !header_write || shadow_free);
+  fv_header_free :
+  assert property (@(posedge clk) !rst_n || !header_write || shadow_free);
 
-  fv_val_owned: assert property (@(posedge clk) !rst_n || !val_active_q || val_owned);
+  fv_val_owned :
+  assert property (@(posedge clk) !rst_n || !val_active_q || val_owned);
 
-  fv_val_write_owned: assert property (@(posedge clk)
-    !rst_n || !(val_ram_req && val_ram_we) || val_write_owned);
+  fv_val_write_owned :
+  assert property (@(posedge clk) !rst_n || !(val_ram_req && val_ram_we) || val_write_owned);
 
-  fv_edge_owned: assert property (@(posedge clk) !rst_n || !edge_busy || edge_owned);
+  fv_edge_owned :
+  assert property (@(posedge clk) !rst_n || !edge_busy || edge_owned);
 
-  fv_edge_write_owned: assert property (@(posedge clk)
-    !rst_n || !edge_dirty || (edge_busy && edge_owned));
+  fv_edge_write_owned :
+  assert property (@(posedge clk) !rst_n || !edge_dirty || (edge_busy && edge_owned));
 
 endmodule

@@ -5,35 +5,35 @@
 module spb_rate_rec_checker
   import spb_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
-  input  logic                                job_valid,
-  input  logic                                job_ready,
-  input  logic [COL_W-1:0]                    job_n,
-  input  logic [FIELD_M_W-1:0]                job_m,
-  input  logic [COL_W-1:0]                    job_k,
-  input  logic [COL_W-1:0]                    job_punct,
-  input  logic [LLR_CNT_W-1:0]                job_llrs,
-  input  logic                                job_new_data,
-  input  logic                                job_erase,
-  input  logic                                tx_valid,
-  input  logic                                tx_ready,
-  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] tx_data,
-  input  logic                                tx_last,
-  input  logic                                old_valid,
-  input  logic                                old_ready,
-  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] old_data,
-  input  logic                                llr_valid,
-  input  logic                                llr_ready,
-  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr_data,
-  input  logic                                llr_last,
-  input  logic                                wb_valid,
-  input  logic                                wb_ready,
-  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] wb_data,
-  input  logic                                wb_last,
-  input  logic                                done_valid,
-  input  logic                                done_ready,
-  input  logic                                done_length_error
+  input logic                                clk,
+  input logic                                rst_n,
+  input logic                                job_valid,
+  input logic                                job_ready,
+  input logic [        COL_W-1:0]            job_n,
+  input logic [    FIELD_M_W-1:0]            job_m,
+  input logic [        COL_W-1:0]            job_k,
+  input logic [        COL_W-1:0]            job_punct,
+  input logic [    LLR_CNT_W-1:0]            job_llrs,
+  input logic                                job_new_data,
+  input logic                                job_erase,
+  input logic                                tx_valid,
+  input logic                                tx_ready,
+  input logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] tx_data,
+  input logic                                tx_last,
+  input logic                                old_valid,
+  input logic                                old_ready,
+  input logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] old_data,
+  input logic                                llr_valid,
+  input logic                                llr_ready,
+  input logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] llr_data,
+  input logic                                llr_last,
+  input logic                                wb_valid,
+  input logic                                wb_ready,
+  input logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] wb_data,
+  input logic                                wb_last,
+  input logic                                done_valid,
+  input logic                                done_ready,
+  input logic                                done_length_error
 );
 
   // ---------------------------------------------------------------------------
@@ -121,85 +121,117 @@ module spb_rate_rec_checker
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
-  a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && !job_ready |=> job_valid && $stable(job_n) && $stable(job_m) && $stable(job_k)
-      && $stable(job_punct) && $stable(job_llrs) && $stable(job_new_data) && $stable(job_erase));
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid && $stable(
+      job_n
+  ) && $stable(
+      job_m
+  ) && $stable(
+      job_k
+  ) && $stable(
+      job_punct
+  ) && $stable(
+      job_llrs
+  ) && $stable(
+      job_new_data
+  ) && $stable(
+      job_erase
+  ));
 
-  a_job_legal: assert property (@(posedge clk) disable iff (!rst_n)
+  a_job_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
     job_valid |-> (job_m == 4'd6 || job_m == 4'd8) && job_k < job_n && job_punct < job_n - job_k
                   && int'(job_n) * int'(job_m) <= CODE_BITS_MAX);
 
-  a_tx_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    tx_valid && !tx_ready |=> tx_valid && $stable(tx_data) && $stable(tx_last));
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx_data
+  ) && $stable(
+      tx_last
+  ));
 
-  a_old_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    old_valid && !old_ready |=> old_valid && $stable(old_data));
+  a_old_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) old_valid && !old_ready |=> old_valid && $stable(old_data));
 
-  a_llr_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    llr_valid && !llr_ready |=> llr_valid && $stable(llr_data) && $stable(llr_last));
+  a_llr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_valid && !llr_ready |=> llr_valid && $stable(
+      llr_data
+  ) && $stable(
+      llr_last
+  ));
 
-  a_wb_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    wb_valid && !wb_ready |=> wb_valid && $stable(wb_data) && $stable(wb_last));
+  a_wb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && !wb_ready |=> wb_valid && $stable(
+      wb_data
+  ) && $stable(
+      wb_last
+  ));
 
-  a_done_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid && !done_ready |=> done_valid && $stable(done_length_error));
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid && !done_ready |=> done_valid && $stable(
+      done_length_error
+  ));
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  a_llr_count: assert property (@(posedge clk) disable iff (!rst_n)
+  a_llr_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
     llr_valid |-> llr_expect > 0 && llr_last == (llr_beat_q == llr_expect - 1));
 
-  a_wb_count: assert property (@(posedge clk) disable iff (!rst_n)
+  a_wb_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
     wb_valid |-> wb_expect > 0 && wb_last == (wb_beat_q == wb_expect - 1));
 
-  a_llr_range: assert property (@(posedge clk) disable iff (!rst_n)
-    llr_valid |-> in_range(llr_data));
+  a_llr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_valid |-> in_range(llr_data));
 
-  a_same_data: assert property (@(posedge clk) disable iff (!rst_n)
+  a_same_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
     llr_valid && wb_valid |-> llr_data == wb_data && llr_last == wb_last);
 
-  a_done_after_data: assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid |-> reported_q < finished_q);
+  a_done_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> reported_q < finished_q);
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_job_new_data: cover property (@(posedge clk) disable iff (!rst_n)
-    job_valid && job_ready && job_new_data);
+  c_job_new_data :
+  cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready && job_new_data);
 
-  c_job_combine: cover property (@(posedge clk) disable iff (!rst_n)
-    job_valid && job_ready && !job_new_data && !job_erase);
+  c_job_combine :
+  cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready && !job_new_data && !job_erase);
 
-  c_job_erased: cover property (@(posedge clk) disable iff (!rst_n)
-    job_valid && job_ready && !job_new_data && job_erase);
+  c_job_erased :
+  cover property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready && !job_new_data && job_erase);
 
-  c_old_read: cover property (@(posedge clk) disable iff (!rst_n)
-    old_valid && old_ready);
+  c_old_read :
+  cover property (@(posedge clk) disable iff (!rst_n) old_valid && old_ready);
 
-  c_job_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    job_valid && !job_ready);
+  c_job_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready);
 
-  c_tx_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    tx_valid && !tx_ready);
+  c_tx_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_ready);
 
-  c_old_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    old_valid && !old_ready);
+  c_old_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) old_valid && !old_ready);
 
-  c_llr_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    llr_valid && !llr_ready);
+  c_llr_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) llr_valid && !llr_ready);
 
-  c_wb_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
-    wb_valid && !wb_ready);
+  c_wb_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_valid && !wb_ready);
 
-  c_length_error: cover property (@(posedge clk) disable iff (!rst_n)
-    done_valid && done_ready && done_length_error);
+  c_length_error :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done_ready && done_length_error);
 
   // Corner cases
-  c_max_punct_erased: cover property (@(posedge clk) disable iff (!rst_n)
+  c_max_punct_erased :
+  cover property (@(posedge clk) disable iff (!rst_n)
     job_valid && job_ready && (job_new_data || job_erase) && job_punct == job_n - job_k - 1'b1);
 
-  c_combine_at_limit: cover property (@(posedge clk) disable iff (!rst_n)
-    wb_valid && wb_ready && wb_combining && at_limit(wb_data));
+  c_combine_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_ready && wb_combining && at_limit(wb_data));
 
 endmodule

@@ -8,25 +8,25 @@ module spb_ring_cq_checker
   parameter int QW      = 4,
   parameter int ENTRY_W = 57
 ) (
-  input  logic                                       clk,
-  input  logic                                       rst_n,
-  input  logic                                       acc_push,
-  input  logic [RING_W-1:0]                          acc_ring,
-  input  logic                                       cpl_valid,
-  input  spb_cpl_t                                   cpl,
-  input  logic                                       pop,
-  input  logic [RING_W-1:0]                          pop_ring,
-  input  logic [NUM_RINGS-1:0][QW-1:0]               head_q,
-  input  logic [NUM_RINGS-1:0][QW-1:0]               fill_q,
-  input  logic [NUM_RINGS-1:0][QW:0]                 count_q,
-  input  logic [NUM_RINGS-1:0][(1<<QW)-1:0]          filled_q,
-  input  logic [NUM_RINGS-1:0][(1<<QW)-1:0][ENTRY_W-1:0] entry_q,
-  input  logic [SEQ_W-1:0]                           record_seq,
-  input  logic                                       rec_written,
-  input  logic [NUM_RINGS-1:0]                       cq_stopped,
-  input  logic [RING_W-1:0]                          rec_ring,
-  input  logic                                       rec_start,
-  input  logic [RING_W-1:0]                          rec_pick
+  input logic                                               clk,
+  input logic                                               rst_n,
+  input logic                                               acc_push,
+  input logic     [   RING_W-1:0]                           acc_ring,
+  input logic                                               cpl_valid,
+  input spb_cpl_t                                           cpl,
+  input logic                                               pop,
+  input logic     [   RING_W-1:0]                           pop_ring,
+  input logic     [NUM_RINGS-1:0][     QW-1:0]              head_q,
+  input logic     [NUM_RINGS-1:0][     QW-1:0]              fill_q,
+  input logic     [NUM_RINGS-1:0][       QW:0]              count_q,
+  input logic     [NUM_RINGS-1:0][(1<<QW)-1:0]              filled_q,
+  input logic     [NUM_RINGS-1:0][(1<<QW)-1:0][ENTRY_W-1:0] entry_q,
+  input logic     [    SEQ_W-1:0]                           record_seq,
+  input logic                                               rec_written,
+  input logic     [NUM_RINGS-1:0]                           cq_stopped,
+  input logic     [   RING_W-1:0]                           rec_ring,
+  input logic                                               rec_start,
+  input logic     [   RING_W-1:0]                           rec_pick
 );
 
   localparam int DEPTH = 1 << QW;
@@ -48,10 +48,11 @@ module spb_ring_cq_checker
   // Occupancy
   // ---------------------------------------------------------------------------
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
-    a_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      int'(count_q[r]) <= DEPTH);
+    a_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(count_q[r]) <= DEPTH);
 
-    a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+    a_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
       acc_push && acc_ring == RING_W'(r) |-> int'(count_q[r]) < DEPTH
                                               || (pop && pop_ring == RING_W'(r)));
   end
@@ -59,25 +60,29 @@ module spb_ring_cq_checker
   // ---------------------------------------------------------------------------
   // Completions in order, each filling the oldest open entry of its ring
   // ---------------------------------------------------------------------------
-  a_cpl_open: assert property (@(posedge clk) disable iff (!rst_n)
+  a_cpl_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid |-> !filled_q[cpl.ring][fill_q[cpl.ring]]
                   && count_q[cpl.ring] != '0);
 
-  a_cpl_match: assert property (@(posedge clk) disable iff (!rst_n)
+  a_cpl_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid |-> entry_seq[cpl.ring][fill_q[cpl.ring]] == cpl.seq
                   && entry_tag[cpl.ring][fill_q[cpl.ring]] == cpl.tag);
 
   // ---------------------------------------------------------------------------
   // Records: the head entry, filled, once, never on a stopped ring
   // ---------------------------------------------------------------------------
-  a_pop_filled: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pop_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
     pop |-> count_q[pop_ring] != '0 && filled_q[pop_ring][head_q[pop_ring]]);
 
-  a_pop_record: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pop_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rec_written |-> record_seq == entry_seq[rec_ring][head_q[rec_ring]]);
 
-  a_start_running: assert property (@(posedge clk) disable iff (!rst_n)
-    rec_start |-> !cq_stopped[rec_pick]);
+  a_start_running :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_start |-> !cq_stopped[rec_pick]);
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -91,10 +96,10 @@ module spb_ring_cq_checker
     end
   end
 
-  c_queue_full: cover property (@(posedge clk) disable iff (!rst_n)
-    any_full);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) any_full);
 
-  c_ring_stopped: cover property (@(posedge clk) disable iff (!rst_n)
-    |cq_stopped);
+  c_ring_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n) |cq_stopped);
 
 endmodule

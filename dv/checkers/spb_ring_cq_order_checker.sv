@@ -5,22 +5,22 @@
 module spb_ring_cq_order_checker
   import spb_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic                  acc_push,
-  input  logic [RING_W-1:0]     acc_ring,
-  input  logic [TAG_W-1:0]      acc_tag,
-  input  logic [SEQ_W-1:0]      acc_seq,
-  input  logic                  cpl_valid,
-  input  spb_cpl_t              cpl,
+  input logic                  acc_push,
+  input logic     [RING_W-1:0] acc_ring,
+  input logic     [ TAG_W-1:0] acc_tag,
+  input logic     [ SEQ_W-1:0] acc_seq,
+  input logic                  cpl_valid,
+  input spb_cpl_t              cpl,
 
-  input  logic                  waiting,
-  input  logic                  rec_done,
-  input  logic                  rec_err,
-  input  logic                  rec_written,
-  input  logic [RING_W-1:0]     rec_ring,
-  input  spb_cpl_rec_t          record
+  input logic                      waiting,
+  input logic                      rec_done,
+  input logic                      rec_err,
+  input logic                      rec_written,
+  input logic         [RING_W-1:0] rec_ring,
+  input spb_cpl_rec_t              record
 );
 
   // ---------------------------------------------------------------------------
@@ -82,62 +82,69 @@ module spb_ring_cq_order_checker
                 && record.slot == oldest.cpl.slot;
   end
 
-  a_written_ok: assert property (@(posedge clk) disable iff (!rst_n)
-    rec_written == (waiting && rec_done && !rec_err))
-    else $error("record counted as written %0d against its write response", rec_written);
+  a_written_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_written == (waiting && rec_done && !rec_err))
+  else $error("record counted as written %0d against its write response", rec_written);
 
-  a_written_owed: assert property (@(posedge clk) disable iff (!rst_n)
-    rec_written |-> written_owed)
-    else $error("record written for ring %0d, which holds no job", rec_ring);
+  a_written_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_written |-> written_owed)
+  else $error("record written for ring %0d, which holds no job", rec_ring);
 
-  a_written_in_order: assert property (@(posedge clk) disable iff (!rst_n)
-    rec_written && written_owed |-> written_own)
-    else $error("ring %0d record tag %0h seq %0d is not its oldest completed job (tag %0h seq %0d)",
-                rec_ring, record.tag, record.seq, oldest.tag, oldest.seq);
+  a_written_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_written && written_owed |-> written_own)
+  else
+    $error(
+        "ring %0d record tag %0h seq %0d is not its oldest completed job (tag %0h seq %0d)",
+        rec_ring,
+        record.tag,
+        record.seq,
+        oldest.tag,
+        oldest.seq
+    );
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  c_cpl_converged: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.status == ST_CONVERGED);
+  c_cpl_converged :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.status == ST_CONVERGED);
 
-  c_cpl_failed: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.status == ST_FAILED);
+  c_cpl_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.status == ST_FAILED);
 
-  c_cpl_aborted: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.status == ST_ABORTED);
+  c_cpl_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.status == ST_ABORTED);
 
-  c_cpl_bad_profile: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.status == ST_BAD_PROFILE);
+  c_cpl_bad_profile :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.status == ST_BAD_PROFILE);
 
-  c_cause_profile_bad: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.cause == CAUSE_PROFILE_BAD);
+  c_cause_profile_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.cause == CAUSE_PROFILE_BAD);
 
-  c_cause_not_committed: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.cause == CAUSE_NOT_COMMITTED);
+  c_cause_not_committed :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.cause == CAUSE_NOT_COMMITTED);
 
-  c_cause_length: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.cause == CAUSE_LENGTH);
+  c_cause_length :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.cause == CAUSE_LENGTH);
 
-  c_cause_sw_abort: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.cause == CAUSE_SW_ABORT);
+  c_cause_sw_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.cause == CAUSE_SW_ABORT);
 
-  c_cause_axi_read: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.cause == CAUSE_AXI_READ);
+  c_cause_axi_read :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.cause == CAUSE_AXI_READ);
 
-  c_cause_axi_write: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.cause == CAUSE_AXI_WRITE);
+  c_cause_axi_write :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.cause == CAUSE_AXI_WRITE);
 
-  c_cause_not_encodable: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.cause == CAUSE_NOT_ENCODABLE);
+  c_cause_not_encodable :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.cause == CAUSE_NOT_ENCODABLE);
 
-  c_harq_erased: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && cpl.harq_erased);
+  c_harq_erased :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl.harq_erased);
 
-  c_record_error: cover property (@(posedge clk) disable iff (!rst_n)
-    rec_err);
+  c_record_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_err);
 
-  c_record_wait: cover property (@(posedge clk) disable iff (!rst_n)
-    waiting);
+  c_record_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) waiting);
 
 endmodule

@@ -20,7 +20,7 @@ coverage_off -file "*rtl/spb_output.sv" -lines 185               // default: beg
 coverage_off -file "*rtl/spb_router_enc.sv" -lines 342           // default: begin
 
 // Default arm of a case over every encoding of its state, never taken
-coverage_off -file "*rtl/spb_job_router.sv" -lines 306           // default: begin
+coverage_off -file "*rtl/spb_job_router.sv" -lines 305           // default: begin
 coverage_off -file "*rtl/spb_profile_mgr.sv" -lines 209          // default:    edge_state_q <= ED_IDLE;
 coverage_off -file "*rtl/spb_ring_cq.sv" -lines 224              // default: begin
 coverage_off -file "*rtl/spb_ring_fe.sv" -lines 351              // default: begin
