@@ -72,6 +72,12 @@ TB_OPT    := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 TOP_OPT   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 cov_flags = $(if $(filter 1,$(COVERAGE)),$(COV_FLAGS) +define+SPB_COV_TOP=$(1))
+
+# Hierarchical models free their shared units in their final blocks, so their
+# testbenches write the coverage data before calling final() instead.
+COV_HIER_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt dv/coverage/spb_cov_dump.cpp \
+                  -CFLAGS -I$(ROOT)/dv/coverage
+cov_hier_flags = $(if $(filter 1,$(COVERAGE)),$(COV_HIER_FLAGS))
 file_flags = $(shell sed 's/\#.*//' $(1) 2>/dev/null)
 
 # Units listed in a hier.vlt are verilated on their own and shared by their
@@ -90,7 +96,7 @@ $(BUILD_DIR)/tb/%/model: FORCE
 	@mkdir -p $(@D)
 	cd $(ROOT) && $(if $(wildcard dv/tb/$*/hier.vlt),$(call hier_build,\
 	  $(SIM_FLAGS) --top-module tb_$* -Mdir $(@D) $(call file_flags,dv/tb/$*/flags) \
-	  $(call cov_flags,tb_$*) -f dv/tb/$*/files.f $(wildcard dv/tb/$*/*.cpp) dv/tb/$*/hier.vlt,\
+	  $(cov_hier_flags) -f dv/tb/$*/files.f $(wildcard dv/tb/$*/*.cpp) dv/tb/$*/hier.vlt,\
 	  $(@D),tb_$*,$(TB_JOBS),$(TB_OPT) $(filter OPT_%,$(call file_flags,dv/tb/$*/flags))),\
 	verilator $(if $(wildcard dv/tb/$*/*.cpp),--cc --exe --build,--binary --no-timing) -j $(TB_JOBS) \
 	  $(SIM_FLAGS) $(addprefix -MAKEFLAGS ,$(TB_OPT)) --top-module tb_$* -Mdir $(@D) \
@@ -102,7 +108,7 @@ $(BUILD_DIR)/top/%/model: FORCE
 	@mkdir -p $(@D)
 	cd $(ROOT) && $(call hier_build,\
 	  $(SIM_FLAGS) --top-module spb_$* -Mdir $(@D) -CFLAGS -I$(ROOT)/dv/harness -CFLAGS -I$(ROOT)/sw \
-	  -CFLAGS -DSPB_BUILD_$(shell echo $* | tr a-z A-Z) $(call cov_flags,spb_$*) dv/harness/hier.vlt \
+	  -CFLAGS -DSPB_BUILD_$(shell echo $* | tr a-z A-Z) $(cov_hier_flags) dv/harness/hier.vlt \
 	  -f rtl/spb_$*.f -f dv/checkers/checkers_$*.f $(wildcard dv/harness/*.cpp dv/model/*.cpp),\
 	  $(@D),spb_$*,$(TOP_JOBS),$(TOP_OPT))
 

@@ -6,6 +6,9 @@
 #include <cstdio>
 
 #include "apb_driver.h"
+#if VM_COVERAGE
+#include "spb_cov_dump.h"
+#endif
 #if defined(SPB_BUILD_OFFLOAD)
 #include "axi_mem.h"
 #else
@@ -65,7 +68,12 @@ Bench::Bench(const std::string& test, uint64_t seed, const std::map<std::string,
   assert_reset();
 }
 
+// Coverage is written before the final blocks, because the final blocks of a
+// hierarchical model free the shared units and their coverage counters.
 Bench::~Bench() {
+#if VM_COVERAGE
+  spb_cov_write();
+#endif
   if (top_) top_->final();
 }
 

@@ -1,6 +1,9 @@
 // =============================================================================
 // tb_dec_core.cpp : decoder core testbench against the reference model
 // =============================================================================
+#if VM_COVERAGE
+#include "spb_cov_dump.h"
+#endif
 #include <algorithm>
 #include <array>
 #include <cmath>
@@ -291,7 +294,12 @@ class Bench {
   Bench(VerilatedContext* ctx, const std::string& test, uint32_t seed)
       : ctx_(ctx), top_(new Vtb_dec_core(ctx)), test_(test), rng_(seed) {}
 
+  // Coverage is written before the final blocks, because the final blocks of
+  // a hierarchical model free the shared units and their coverage counters.
   ~Bench() {
+#if VM_COVERAGE
+    spb_cov_write();
+#endif
     top_->final();
   }
 
