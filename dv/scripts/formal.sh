@@ -19,14 +19,20 @@ limit=${FORMAL_TIMEOUT:-600}
 # A prove task passes only as a complete k-induction proof. A bmc task passes
 # as bounded to its depth, and a cover task when every cover is reached.
 checks=(
-  "refcount prove"
-  "refcount cover"
-  "validate prove"
-  "validate cover"
-  "ring_cq  prove"
-  "ring_cq  cover"
-  "sorter   prove"
-  "sorter   cover"
+  "refcount   prove"
+  "refcount   cover"
+  "validate   prove"
+  "validate   cover"
+  "ring_cq    prove"
+  "ring_cq    cover"
+  "inline_seq prove"
+  "inline_seq progress"
+  "inline_seq cover"
+  "out_packet prove"
+  "out_packet progress"
+  "out_packet cover"
+  "sorter     prove"
+  "sorter     cover"
 )
 
 status=0
@@ -84,7 +90,7 @@ for check in "${checks[@]}"; do
   fi
 
   [[ $verdict == PASS ]] || status=1
-  line=$(printf '%-4s  %-16s  %-20s  %5d s  %s' "$verdict" "$name $task" "$engine" "$seconds" "$detail")
+  line=$(printf '%-4s  %-20s  %-20s  %5d s  %s' "$verdict" "$name $task" "$engine" "$seconds" "$detail")
   echo "formal: $line"
   summary+=("$line")
 done

@@ -1,0 +1,378 @@
+// =============================================================================
+// fv_inline_seq.sv : Inline jobs reach the core once, in order
+// =============================================================================
+
+// Every input is free. One job, accepted at a push chosen by the solver, is
+// followed from acceptance to its handshake with the core.
+module fv_inline_seq
+  import spb_pkg::*;
+#(
+  parameter int JOB_DEPTH = 2,
+  parameter int ERASED_W  = 3,
+  parameter int LIMIT     = 12
+) (
+  input  logic                                clk,
+  input  logic                                fe_job_valid,
+  input  spb_job_t                            fe_job,
+  input  spb_prof_hdr_t                       fe_job_hdr,
+  input  spb_prof_derived_t                   fe_job_derived,
+  input  logic [LLR_CNT_W-1:0]                fe_job_llrs,
+  input  logic                                fe_job_fail,
+  input  spb_cause_e                          fe_job_cause,
+  input  logic                                fe_job_has_data,
+  input  logic                                fe_busy,
+  input  logic [SEQ_W-1:0]                    fe_next_seq,
+  input  logic                                buf_valid,
+  input  logic [AXIS_DW-1:0]                  buf_data,
+  input  logic                                sj_ready,
+  input  logic                                sj_erase,
+  input  logic                                sj_busy,
+  input  logic                                rr_job_ready,
+  input  logic                                rr_tx_ready,
+  input  logic                                rr_llr_valid,
+  input  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] rr_llr_data,
+  input  logic                                rr_llr_last,
+  input  logic                                rr_done_valid,
+  input  logic                                rr_done_length_error,
+  input  logic                                core_job_ready,
+  input  logic                                core_llr_ready,
+  input  logic                                res_taken,
+  input  logic [ERASED_W-1:0]                 res_seq,
+  input  logic                                abort_valid,
+  input  logic                                pick
+);
+
+  localparam int QW        = $clog2(JOB_DEPTH);
+  localparam int COUNT_W   = QW + 1;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Head states of the sequencer
+  localparam logic [2:0] H_IDLE   = 3'd0;
+  localparam logic [2:0] H_ISSUE  = 3'd3;
+  localparam logic [2:0] H_DRAIN  = 3'd4;
+  localparam logic [2:0] H_FAILED = 3'd5;
+  localparam logic [2:0] H_LONE   = 3'd6;
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first cycle
+  // ---------------------------------------------------------------------------
+  logic start_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    start_q <= 1'b0;
+  end
+
+  assign rst_n = !start_q;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  logic                                fe_job_ready;
+  logic                                fe_abort;
+  logic                                buf_ready;
+  logic                                buf_last;
+  logic                                sj_valid;
+  logic [HARQ_W-1:0]                   sj_proc;
+  logic [SLOT_W-1:0]                   sj_slot;
+  logic [GEN_W-1:0]                    sj_gen;
+  logic                                sj_new_data;
+  logic [LLR_CNT_W-1:0]                sj_llrs;
+  logic                                sj_abort;
+  logic                                sj_end;
+  logic                                rr_job_valid;
+  logic [COL_W-1:0]                    rr_job_n;
+  logic [FIELD_M_W-1:0]                rr_job_m;
+  logic [COL_W-1:0]                    rr_job_k;
+  logic [COL_W-1:0]                    rr_job_punct;
+  logic [LLR_CNT_W-1:0]                rr_job_llrs;
+  logic                                rr_job_new_data;
+  logic                                rr_job_erase;
+  logic                                rr_tx_valid;
+  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] rr_tx_data;
+  logic                                rr_tx_last;
+  logic                                rr_llr_ready;
+  logic                                rr_done_ready;
+  logic                                core_job_valid;
+  spb_job_t                            core_job;
+  spb_prof_hdr_t                       core_job_hdr;
+  spb_prof_derived_t                   core_job_derived;
+  logic                                core_llr_valid;
+  logic [LLRS_PER_BEAT-1:0][LLR_W-1:0] core_llr_data;
+  logic                                core_llr_last;
+  logic                                core_llr_abort;
+  spb_cause_e                          core_llr_cause;
+  logic                                core_abort_valid;
+  logic [SEQ_W-1:0]                    core_abort_seq;
+  logic                                res_erased;
+
+  spb_inline_seq #(
+    .JOB_DEPTH (JOB_DEPTH),
+    .ERASED_W  (ERASED_W)
+  ) u_dut (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .fe_job_valid         (fe_job_valid),
+    .fe_job_ready         (fe_job_ready),
+    .fe_job               (fe_job),
+    .fe_job_hdr           (fe_job_hdr),
+    .fe_job_derived       (fe_job_derived),
+    .fe_job_llrs          (fe_job_llrs),
+    .fe_job_fail          (fe_job_fail),
+    .fe_job_cause         (fe_job_cause),
+    .fe_job_has_data      (fe_job_has_data),
+    .fe_busy              (fe_busy),
+    .fe_next_seq          (fe_next_seq),
+    .fe_abort             (fe_abort),
+    .buf_valid            (buf_valid),
+    .buf_ready            (buf_ready),
+    .buf_data             (buf_data),
+    .buf_last             (buf_last),
+    .sj_valid             (sj_valid),
+    .sj_ready             (sj_ready),
+    .sj_proc              (sj_proc),
+    .sj_slot              (sj_slot),
+    .sj_gen               (sj_gen),
+    .sj_new_data          (sj_new_data),
+    .sj_llrs              (sj_llrs),
+    .sj_erase             (sj_erase),
+    .sj_abort             (sj_abort),
+    .sj_end               (sj_end),
+    .sj_busy              (sj_busy),
+    .rr_job_valid         (rr_job_valid),
+    .rr_job_ready         (rr_job_ready),
+    .rr_job_n             (rr_job_n),
+    .rr_job_m             (rr_job_m),
+    .rr_job_k             (rr_job_k),
+    .rr_job_punct         (rr_job_punct),
+    .rr_job_llrs          (rr_job_llrs),
+    .rr_job_new_data      (rr_job_new_data),
+    .rr_job_erase         (rr_job_erase),
+    .rr_tx_valid          (rr_tx_valid),
+    .rr_tx_ready          (rr_tx_ready),
+    .rr_tx_data           (rr_tx_data),
+    .rr_tx_last           (rr_tx_last),
+    .rr_llr_valid         (rr_llr_valid),
+    .rr_llr_ready         (rr_llr_ready),
+    .rr_llr_data          (rr_llr_data),
+    .rr_llr_last          (rr_llr_last),
+    .rr_done_valid        (rr_done_valid),
+    .rr_done_ready        (rr_done_ready),
+    .rr_done_length_error (rr_done_length_error),
+    .core_job_valid       (core_job_valid),
+    .core_job_ready       (core_job_ready),
+    .core_job             (core_job),
+    .core_job_hdr         (core_job_hdr),
+    .core_job_derived     (core_job_derived),
+    .core_llr_valid       (core_llr_valid),
+    .core_llr_ready       (core_llr_ready),
+    .core_llr_data        (core_llr_data),
+    .core_llr_last        (core_llr_last),
+    .core_llr_abort       (core_llr_abort),
+    .core_llr_cause       (core_llr_cause),
+    .core_abort_valid     (core_abort_valid),
+    .core_abort_seq       (core_abort_seq),
+    .res_taken            (res_taken),
+    .res_seq              (res_seq),
+    .res_erased           (res_erased),
+    .abort_valid          (abort_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Job counts
+  // ---------------------------------------------------------------------------
+  // in_queue counts jobs accepted and not yet popped, owed those accepted
+  // and not yet handed to the core.
+  logic   acc_push;
+  logic   issue;
+  logic   pop;
+  count_t in_queue_q;
+  count_t owed_q;
+
+  assign acc_push = fe_job_valid && fe_job_ready;
+  assign issue    = core_job_valid && core_job_ready;
+  assign pop      = u_dut.q_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_queue_q <= '0;
+      owed_q     <= '0;
+    end else begin
+      in_queue_q <= in_queue_q + count_t'(acc_push) - count_t'(pop);
+      owed_q     <= owed_q + count_t'(acc_push) - count_t'(issue);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracked job
+  // ---------------------------------------------------------------------------
+  // The first push with pick set is the job followed. ahead counts the jobs
+  // still to be issued before it, place the queue entries before it.
+  logic     tracked_q;
+  logic     issued_q;
+  logic     popped_q;
+  logic     behind_q;
+  count_t   ahead_q;
+  count_t   place_q;
+  spb_job_t track_job_q;
+  logic     track_push;
+  logic     track_issue;
+  logic     track_pop;
+
+  assign track_push  = !tracked_q && pick && acc_push;
+  assign track_issue = tracked_q && !issued_q && issue && ahead_q == '0;
+  assign track_pop   = tracked_q && !popped_q && pop && place_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked_q <= 1'b0;
+      issued_q  <= 1'b0;
+      popped_q  <= 1'b0;
+      behind_q  <= 1'b0;
+      ahead_q   <= '0;
+      place_q   <= '0;
+    end else begin
+      if (track_push) begin
+        tracked_q <= 1'b1;
+        behind_q  <= owed_q != count_t'(issue);
+        ahead_q   <= owed_q - count_t'(issue);
+        place_q   <= in_queue_q - count_t'(pop);
+      end else begin
+        if (tracked_q && issue && ahead_q != '0) begin
+          ahead_q <= ahead_q - count_t'(1);
+        end
+        if (tracked_q && pop && place_q != '0) begin
+          place_q <= place_q - count_t'(1);
+        end
+      end
+      if (track_issue) begin
+        issued_q <= 1'b1;
+      end
+      if (track_pop) begin
+        popped_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_push) begin
+      track_job_q <= fe_job;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Exactly once, in order
+  // ---------------------------------------------------------------------------
+  // Nothing is issued while every accepted job has been, and the tracked job
+  // is issued when every earlier job has been, with its own fields.
+  logic issue_owed;
+
+  assign issue_owed = !issue || owed_q != '0;
+
+  fv_issue_owed: assert property (@(posedge clk) !rst_n || issue_owed);
+
+  fv_track_job: assert property (@(posedge clk) !rst_n || !track_issue || core_job == track_job_q);
+
+  // ---------------------------------------------------------------------------
+  // Lemmas for induction
+  // ---------------------------------------------------------------------------
+  // The queue pointers agree with the counts, the head is issued exactly in
+  // the states that hold it after its handshake, and the tracked job sits
+  // where its counts place it.
+  logic   head_issued;
+  logic   queue_sized;
+  logic   track_placed;
+  logic   [QW-1:0] track_at;
+
+  assign head_issued = (u_dut.state_q == H_ISSUE && u_dut.job_sent_q)
+                    || u_dut.state_q == H_LONE;
+
+  always_comb begin
+    queue_sized = u_dut.q_count_q == in_queue_q
+               && in_queue_q <= count_t'(unsigned'(JOB_DEPTH))
+               && u_dut.q_wr_q == QW'(u_dut.q_rd_q + QW'(in_queue_q))
+               && owed_q == in_queue_q - count_t'(head_issued)
+               && (u_dut.state_q == H_IDLE || in_queue_q != '0)
+               && !(u_dut.state_q == H_ISSUE && u_dut.job_sent_q && u_dut.rr_sent_q);
+
+    track_at     = QW'(u_dut.q_rd_q + QW'(place_q));
+    track_placed = (!issued_q || tracked_q) && (!popped_q || issued_q);
+    if (tracked_q && !popped_q) begin
+      track_placed = track_placed
+                  && place_q < in_queue_q
+                  && u_dut.queue_q[track_at].job == track_job_q
+                  && issued_q == (place_q == '0 && head_issued);
+      if (!issued_q) begin
+        track_placed = track_placed && ahead_q == place_q - count_t'(head_issued);
+      end
+    end
+  end
+
+  fv_queue_sized: assert property (@(posedge clk) !rst_n || queue_sized);
+
+  fv_track_placed: assert property (@(posedge clk) !rst_n || track_placed);
+
+`ifdef PROGRESS
+  // ---------------------------------------------------------------------------
+  // Progress within a bound
+  // ---------------------------------------------------------------------------
+  // With every port ready, no abort and bursts of one or two beats, the
+  // tracked job is issued at most LIMIT cycles after its acceptance.
+  logic [4:0] age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (track_push) begin
+      age_q <= '0;
+    end else if (tracked_q && !issued_q && age_q != '1) begin
+      age_q <= age_q + 5'd1;
+    end
+  end
+
+  m_ports_ready: assume property (@(posedge clk)
+    core_job_ready && core_llr_ready && sj_ready && !sj_busy && rr_job_ready && rr_tx_ready && buf_valid);
+
+  m_no_abort: assume property (@(posedge clk) !abort_valid && !rr_done_valid);
+
+  m_short_burst: assume property (@(posedge clk)
+    !fe_job_valid || (fe_job_llrs != '0 && fe_job_llrs <= LLR_CNT_W'(2 * LLRS_PER_BEAT)));
+
+  fv_age_bound: assert property (@(posedge clk) !rst_n || !tracked_q || issued_q || age_q < 5'(LIMIT));
+
+  // Lemmas: queued bursts are short, and a readout runs only in the state
+  // that started it.
+  logic bursts_short;
+  logic readout_placed;
+
+  always_comb begin
+    bursts_short = !u_dut.tx_active_q || (u_dut.tx_final_q <= 'd1 && u_dut.tx_count_q <= u_dut.tx_final_q);
+    for (int i = 0; i < JOB_DEPTH; i++) begin
+      if (count_t'(unsigned'(i)) < in_queue_q) begin
+        bursts_short = bursts_short && u_dut.queue_q[QW'(u_dut.q_rd_q + QW'(unsigned'(i)))].llrs != '0
+                    && u_dut.queue_q[QW'(u_dut.q_rd_q + QW'(unsigned'(i)))].llrs <= LLR_CNT_W'(2 * LLRS_PER_BEAT);
+      end
+    end
+    readout_placed = (u_dut.state_q == H_DRAIN) == (u_dut.tx_active_q && u_dut.tx_drain_q)
+                  && (!u_dut.tx_active_q || u_dut.tx_drain_q || u_dut.state_q == H_ISSUE);
+  end
+
+  fv_bursts_short: assert property (@(posedge clk) !rst_n || bursts_short);
+
+  fv_readout_placed: assert property (@(posedge clk) !rst_n || readout_placed);
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  // The tracked job is issued behind an earlier job, as a failed job with a
+  // good copy, and with a later job queued
+  c_track_behind: cover property (@(posedge clk) rst_n && track_issue && behind_q);
+
+  c_track_lone: cover property (@(posedge clk) rst_n && track_issue && u_dut.state_q == H_FAILED
+                                && core_job.copy_ok);
+
+  c_track_ahead: cover property (@(posedge clk) rst_n && track_issue && in_queue_q > count_t'(1));
+
+endmodule
