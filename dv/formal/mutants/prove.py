@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# prove.py : miter proofs of equivalent mutants
+# prove.py : equivalence and miter proofs of equivalent mutants
 # =============================================================================
 
 import argparse
@@ -12,6 +12,7 @@ import subprocess
 import sys
 import time
 from pathlib import Path
+from string import Template
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
@@ -47,14 +48,34 @@ def mutant_source(row, folder):
 # -----------------------------------------------------------------------------
 # Proof
 # -----------------------------------------------------------------------------
+def run_tool(command, folder, environment):
+    """Run one proof tool in its own session; return (return code, log text) or
+    None on a time-out."""
+    log = folder / "proof.log"
+    with open(log, "w") as output:
+        process = subprocess.Popen(command, cwd=HERE, env=environment, stdout=output, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            process.wait()
+            return None
+    return process.returncode, log.read_text()
+
+
 def prove(row):
-    """Run the row's miter proof; return (passed, message, seconds)."""
+    """Run the row's equivalence proof (eqy) or miter proof (sby); return
+    (passed, message, seconds)."""
     start = time.monotonic()
-    script = HERE / (row.id.lower() + ".sby")
+    eqy_script = HERE / (row.id.lower() + ".eqy")
+    sby_script = HERE / (row.id.lower() + ".sby")
+    script = eqy_script if eqy_script.is_file() else sby_script
     if not script.is_file():
-        return False, f"no proof script {script.relative_to(ROOT)}", 0.0
-    if shutil.which("sby") is None:
-        return False, "sby not found", 0.0
+        return False, f"no proof script {sby_script.relative_to(ROOT)} or {eqy_script.name}", 0.0
+    tool = "eqy" if script.suffix == ".eqy" else "sby"
+    if shutil.which(tool) is None:
+        return False, f"{tool} not found", 0.0
     folder = WORK / row.id
     if folder.exists():
         shutil.rmtree(folder)
@@ -64,28 +85,32 @@ def prove(row):
     except ValueError as error:
         return False, str(error), 0.0
     environment = dict(os.environ, SPB_MUTANT=str(mutant.resolve()), TMPDIR="/tmp")
-    log = folder / "sby.log"
-    command = ["sby", "-f", "--prefix", str((folder / "sby").resolve()), script.name]
-    with open(log, "w") as output:
-        process = subprocess.Popen(command, cwd=HERE, env=environment, stdout=output, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=TIMEOUT)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGTERM)
-            process.wait()
-            return False, f"no result in {TIMEOUT:g} s (see {log})", time.monotonic() - start
+    log = folder / "proof.log"
+
+    # eqy reads no environment, so the paths are written into a copy of the script
+    if tool == "eqy":
+        config = folder / script.name
+        config.write_text(Template(script.read_text()).substitute(SPB_ROOT=str(ROOT), SPB_MUTANT=str(mutant.resolve())))
+        command = ["eqy", "-f", "-d", str((folder / "eqy").resolve()), str(config.resolve())]
+    else:
+        command = ["sby", "-f", "--prefix", str((folder / "sby").resolve()), script.name]
+
+    result = run_tool(command, folder, environment)
     seconds = time.monotonic() - start
-    text = log.read_text()
+    if result is None:
+        return False, f"no result in {TIMEOUT:g} s (see {log})", seconds
+    returncode, text = result
     status = re.findall(r"DONE \((\w+), rc=\d+\)", text)
-    if process.returncode == 0 and status and set(status) == {"PASS"}:
+    if returncode == 0 and status and set(status) == {"PASS"}:
+        if tool == "eqy":
+            return True, "original and mutant proved equivalent by eqy", seconds
         return True, "outputs equal by induction, every cover reached", seconds
     failing = [word for word in status if word != "PASS"]
-    return False, f"sby {failing[0] if failing else 'error'} (see {log})", seconds
+    return False, f"{tool} {failing[0] if failing else 'error'} (see {log})", seconds
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Prove mutants equivalent with a miter of the original and the mutant.")
+    parser = argparse.ArgumentParser(description="Prove mutants equivalent with eqy or a miter of the original and the mutant.")
     parser.add_argument("ids", nargs="+", help="mutant ids, for example M013")
     options = parser.parse_args()
     os.chdir(ROOT)
