@@ -159,6 +159,36 @@ module fv_out_packet
 
   fv_state_agrees: assert property (@(posedge clk) !rst_n || state_agrees);
 
+  // ---------------------------------------------------------------------------
+  // Cycles accounted
+  // ---------------------------------------------------------------------------
+  // Every cycle of an open packet loads a data beat or waits on the sink or on
+  // the information bits. The counts wrap, which keeps the equality.
+  logic [3:0] spent_q;
+  logic [3:0] loaded_q;
+  logic [3:0] stalled_q;
+  logic       stall;
+
+  assign stall = (axis_out_tvalid && !axis_out_tready) || (u_dut.free && u_dut.data_q && !out_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spent_q   <= '0;
+      loaded_q  <= '0;
+      stalled_q <= '0;
+    end else if (res_fire) begin
+      spent_q   <= '0;
+      loaded_q  <= '0;
+      stalled_q <= '0;
+    end else if (open_q) begin
+      spent_q   <= spent_q + 4'd1;
+      loaded_q  <= loaded_q + 4'(out_fire);
+      stalled_q <= stalled_q + 4'(stall);
+    end
+  end
+
+  fv_cycles_accounted: assert property (@(posedge clk) !rst_n || !open_q || spent_q == loaded_q + stalled_q);
+
 `ifdef PROGRESS
   // ---------------------------------------------------------------------------
   // Progress within a bound
