@@ -11,6 +11,10 @@ dv/checkers/spb_rate_rec_checker.sv
 dv/checkers/spb_rate_rec_bind.sv
 dv/checkers/spb_inline_io_checker.sv
 dv/checkers/spb_inline_io_bind.sv
+dv/checkers/spb_inline_seq_order_checker.sv
+dv/checkers/spb_inline_seq_order_bind.sv
+dv/checkers/spb_out_packet_checker.sv
+dv/checkers/spb_out_packet_bind.sv
 dv/checkers/spb_gf_tables_checker.sv
 dv/checkers/spb_gf_tables_bind.sv
 dv/checkers/spb_gf_perm_checker.sv
