@@ -20,6 +20,8 @@ dv/checkers/spb_rate_rec_checker.sv
 dv/checkers/spb_rate_rec_bind.sv
 dv/checkers/spb_offload_io_checker.sv
 dv/checkers/spb_offload_io_bind.sv
+dv/checkers/spb_offload_seq_checker.sv
+dv/checkers/spb_offload_seq_bind.sv
 dv/checkers/spb_gf_tables_checker.sv
 dv/checkers/spb_gf_tables_bind.sv
 dv/checkers/spb_gf_perm_checker.sv

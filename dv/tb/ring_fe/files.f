@@ -24,6 +24,8 @@ dv/checkers/spb_ring_cq_order_checker.sv
 dv/checkers/spb_ring_cq_order_bind.sv
 dv/checkers/spb_offload_io_checker.sv
 dv/checkers/spb_offload_io_bind.sv
+dv/checkers/spb_offload_seq_checker.sv
+dv/checkers/spb_offload_seq_bind.sv
 dv/tb/ring_fe/tb_ring_fe.sv
 dv/model/spb_alg.cpp
 dv/model/spb_profile.cpp
