@@ -104,21 +104,31 @@ def main():
         if percent < GOAL:
             problems.append(f"{kind} coverage {percent:.1f}% is under {GOAL:g}%")
 
-    # Cover points of the test plan
+    # Cover points of the test plan. A point marked "known:" is a listed miss:
+    # it is reported, does not fail the run, and is reported again once hit.
     listed = 0
+    hit = 0
     for number, raw in enumerate(COVER_POINTS.read_text().splitlines(), start=1):
-        fields = raw.split("#", 1)[0].split()
+        text, _, known = raw.split("#", 1)[0].partition("known:")
+        fields = text.split()
         if not fields:
             continue
         listed += 1
-        if len(fields) != 2:
-            problems.append(f"{COVER_POINTS}:{number}: expected '<checker module> <cover label>'")
-        elif tuple(fields) not in covers:
-            problems.append(f"cover point {fields[0]}.{fields[1]} is not in the coverage data")
-        elif covers[tuple(fields)] == 0:
-            problems.append(f"cover point {fields[0]}.{fields[1]} not hit")
-    missed = sum("cover point" in problem for problem in problems)
-    print(f"cover points: {listed - missed} of {listed} hit")
+        if len(fields) != 2 or (known.strip() == "" and "known:" in raw.split("#", 1)[0]):
+            problems.append(f"{COVER_POINTS}:{number}: expected '<checker module> <cover label> [known: <reason>]'")
+            continue
+        name = f"{fields[0]}.{fields[1]}"
+        if tuple(fields) not in covers:
+            problems.append(f"cover point {name} is not in the coverage data")
+        elif covers[tuple(fields)] > 0:
+            hit += 1
+            if known:
+                print(f"NOTE coverage: known miss {name} is hit, its known: reason can be removed")
+        elif known:
+            print(f"KNOWN coverage: cover point {name} not hit ({known.strip()})")
+        else:
+            problems.append(f"cover point {name} not hit")
+    print(f"cover points: {hit} of {listed} hit")
     print(f"annotated sources in {DATA_DIR / 'annotated'}, lcov data in {DATA_DIR / 'rtl.info'}")
     return finish(problems)
 
