@@ -146,8 +146,8 @@ decoding at once, every frame running all ten iterations.
 =====================================  ==========
 Measure                                Cycles
 =====================================  ==========
-Layer latency, average                 132.1
-Layer latency, maximum                 155
+Layer latency, average                 132.2
+Layer latency, maximum                 162
 Codeword interval, average             3,007
 =====================================  ==========
 

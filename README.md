@@ -133,13 +133,13 @@ named.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | @THR_OFF@ cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
-| Throughput, test code, Inline top at the full stream rate (target 3,600) | @THR_IN@ cycles per codeword | make test (throughput_testcode_inline) |
-| Throughput, random-structure code with the test code's parameters (no target) | @THR_RND_OFF@ (Offload) and @THR_RND_IN@ (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,303 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
+| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,297 cycles per codeword | make test (throughput_testcode_inline) |
+| Throughput, random-structure code with the test code's parameters (no target) | 9,972 (Offload) and 9,978 (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
 | Throughput, test code, decoder core alone | 3,007 cycles per codeword | make test (dec_core_throughput) |
 | Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.2 cycles on average, 162 at most, issue to last result | make test (dec_core_layer_latency) |
 | Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 20 cycles | make test (dec_core_code_switch) |
-| Check node array idle at a code change at the tops (target at most 64) | missed: @CS_GF_OFF@ (Offload) and @CS_GF_IN@ (Inline) behind a long GF(256) frame, @CS_RND_OFF@ and @CS_RND_IN@ in random sequences, 1,489 in the decoder core | make test (code_switch_*, dec_core_code_switch_long, failing) |
+| Check node array idle at a code change at the tops (target at most 64) | missed: 594 (Offload) and 476 (Inline) behind a long GF(256) frame, 148 and 17,097 in random sequences, 1,489 in the decoder core | make test (code_switch_*, dec_core_code_switch_long, failing) |
 | Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,310 cycles to stage; the array idles 3,422 cycles between them | make test (dec_core_large_pair_wait) |
 | Edge-table stall, irregular weight-4 profile (design review R9) | 99 stalled requests of 34,512 with both frames on one copy, none on two copies | make test (dec_core_r9_one_copy, dec_core_r9_two_copies) |
 | DMA reads in flight at the Offload top (requirement eight) | 8 at a 400-cycle memory latency | make test (dma_reads_in_flight_offload) |
@@ -150,8 +150,8 @@ named.
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
 | Formal proofs | reference counts, validation, per-ring completion order, sorter output, Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12) and packet end within 5 cycles of its result (depth 3) at small sizes | make formal |
-| Mutants (deliberate test bugs on copies) | @MUTANTS@ | .ci/run (mutants.py run, prove.py) |
-| Line and branch coverage of rtl/ | @COVERAGE@ | make coverage |
+| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 by the cycle watchdog), 6 proved equivalent (M025 with eqy, five with SymbiYosys miters), none waived | .ci/run (mutants.py run, prove.py) |
+| Line and branch coverage of rtl/ | 99.5% of line points and 98.9% of branch points after 14 exclusions; 144 of 146 cover points hit, two listed as known misses | make coverage |
 | CI steps | @CI@ | .ci/run |
 
 Synthesis results before placement, ASAP7 slow corner, 480 MHz (period 2,083 ps), with
@@ -223,4 +223,7 @@ with their failure messages and do not fail `make test`.
 | Mutants M013, M020 and M027 proved by SymbiYosys miters | eqy cannot take the input assumptions of M013 and M020 or match the reset value of M027; M020 still assumes an empty pipeline at start. |
 | No progress bound on the Offload completion queue | The bounded progress proofs cover the Inline sequencer and the output packet stage. |
 | Netlist simulation, start-from-X check and layout of most units not run | Needs full-design synthesis and fakeram simulation models. |
-@EXTRA_KNOWN@
+| Two cover points not hit: a full VN order queue and a full burst buffer | No test of the list fills them; dv/coverage/cover_points.txt lists them as known misses, which make coverage reports without failing. |
+| Sorter proof not run with costs that reach saturation | The sorter proof keeps its small cost range. |
+| Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
+| Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists and the testbench instance connections. |
