@@ -140,8 +140,9 @@ queue stops the staging.
 The latency of a layer runs from its issue to the last of its results (C2V writes,
 decisions and row results). It was planned at under 128 cycles for the test code as a
 budget toward the throughput target of 3,600 cycles per codeword, which is measured at
-both tops. The figures below were measured in the decoder core with two test-code frames
-decoding at once, every frame running all ten iterations.
+both tops. The figures below were measured by make test (dec_core_layer_latency) in the
+decoder core with two test-code frames decoding at once, every frame running all ten
+iterations.
 
 =====================================  ==========
 Measure                                Cycles
