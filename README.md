@@ -152,7 +152,7 @@ named.
 | Formal proofs | reference counts, validation, per-ring completion order, sorter output, Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12) and packet end within 5 cycles of its result (depth 3) at small sizes | make formal |
 | Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 by the cycle watchdog), 6 proved equivalent (M025 with eqy, five with SymbiYosys miters), none waived | .ci/run (mutants.py run, prove.py) |
 | Line and branch coverage of rtl/ | 99.5% of line points and 98.9% of branch points after 14 exclusions; 144 of 146 cover points hit, two listed as known misses | make coverage |
-| CI steps | @CI@ | .ci/run |
+| CI steps, clean clone, 8 cores shared with a second make test | lint 115 s, elab 332 s, test 1,722 s, coverage 4 s, formal 199 s, mutants 160 s, mutant proofs 244 s; 2,782 s in all (the run predates the fix of the cover point list, and its coverage step failed on it) | .ci/run |
 
 Synthesis results before placement, ASAP7 slow corner, 480 MHz (period 2,083 ps), with
 30% of the period on every port. Each was measured by `make synth UNIT=<unit>`.
@@ -223,6 +223,7 @@ with their failure messages and do not fail `make test`.
 | Mutants M013, M020 and M027 proved by SymbiYosys miters | eqy cannot take the input assumptions of M013 and M020 or match the reset value of M027; M020 still assumes an empty pipeline at start. |
 | No progress bound on the Offload completion queue | The bounded progress proofs cover the Inline sequencer and the output packet stage. |
 | Netlist simulation, start-from-X check and layout of most units not run | Needs full-design synthesis and fakeram simulation models. |
+| CI over its half-hour aim | The last run took 2,782 s (46 min) on a machine shared with a second make test; make test dominates (1,722 s), with its coverage-instrumented models and the long throughput and code-change tests at the tops. |
 | Two cover points not hit: a full VN order queue and a full burst buffer | No test of the list fills them; dv/coverage/cover_points.txt lists them as known misses, which make coverage reports without failing. |
 | Sorter proof not run with costs that reach saturation | The sorter proof keeps its small cost range. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
