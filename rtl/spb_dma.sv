@@ -163,9 +163,34 @@ module spb_dma
   logic [NR-1:0][7:0]        rreq_len;
   logic [NR-1:0]             rbeat_valid;
   logic                      r_err;
+  logic                      r_valid_q;
+  logic [AXI_IDW-1:0]        r_id_q;
+  logic [AXI_DW-1:0]         r_data_q;
+  logic [1:0]                r_resp_q;
+  logic                      r_last_q;
+
+  // Read beats are registered at the port before they reach the beat RAMs,
+  // because the port's minimum input delay leaves no hold margin at a macro
+  // behind the clock tree.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= axi_rvalid && axi_rready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axi_rvalid && axi_rready) begin
+      r_id_q   <= axi_rid;
+      r_data_q <= axi_rdata;
+      r_resp_q <= axi_rresp;
+      r_last_q <= axi_rlast;
+    end
+  end
 
   // Any response other than OKAY, or one with another ID, counts as an error.
-  assign r_err = axi_rresp != 2'b00 || axi_rid != '0;
+  assign r_err = r_resp_q != 2'b00 || r_id_q != '0;
 
   for (genvar c = 0; c < NR; c++) begin : g_rd
     spb_dma_rd_chan #(
@@ -183,7 +208,7 @@ module spb_dma
       .req_addr  (rreq_addr[c]),
       .req_len   (rreq_len[c]),
       .beat_valid(rbeat_valid[c]),
-      .beat_data (axi_rdata),
+      .beat_data (r_data_q),
       .beat_err  (r_err),
       .out_valid (rd_valid[c]),
       .out_ready (rd_ready[c]),
@@ -249,8 +274,8 @@ module spb_dma
   // ---------------------------------------------------------------------------
   // Read data routing
   // ---------------------------------------------------------------------------
-  assign r_fire = axi_rvalid && axi_rready && rorder_count_q != '0;
-  assign r_end  = r_fire && axi_rlast;
+  assign r_fire = r_valid_q && rorder_count_q != '0;
+  assign r_end  = r_fire && r_last_q;
 
   always_comb begin
     rbeat_valid = '0;
