@@ -2,9 +2,12 @@
 // m013_syndrome.sv : row check miter for mutant M013
 // =============================================================================
 
-// The original and the mutant share every input and their first state. Rows
-// hold at least two edges (ROW_WEIGHT), so two pipeline entries in a row never
-// both end a row. Data outputs count only while out_valid is high.
+// The original and the mutant share every input and start from a reset, with
+// the registers outside the reset free in each copy. Rows hold at least two
+// edges (ROW_WEIGHT), which is assumed on the input, so two pipeline entries
+// in a row never both end a row. Data outputs count only while out_valid is
+// high. The outputs are proved equal by k-induction from the reset (depth in
+// m013.sby).
 module m013_syndrome
   import spb_pkg::*;
 (
@@ -73,7 +76,7 @@ module m013_syndrome
   );
 
   // ---------------------------------------------------------------------------
-  // Start and legal input
+  // Reset in the first cycle, rows of two edges or more
   // ---------------------------------------------------------------------------
   logic first_q = 1'b1;
   logic prev_last_q;
@@ -90,23 +93,9 @@ module m013_syndrome
     end
   end
 
-  `define SAME(name) (u_gold.name == u_mut.name)
-
-  logic state_same;
-  logic data_same;
-
-  assign state_same = `SAME(edge_valid_q1) && `SAME(edge_last_q1) && `SAME(edge_decision_q1)
-                   && `SAME(edge_coef_q1) && `SAME(edge_gf256_q1) && `SAME(edge_poly_q1)
-                   && `SAME(edge_row_q1) && `SAME(term_valid_q2) && `SAME(term_last_q2)
-                   && `SAME(term_product_q2) && `SAME(term_row_q2) && `SAME(row_sum_q)
-                   && `SAME(row_open_q) && `SAME(out_valid);
-  assign data_same  = `SAME(out_satisfied) && `SAME(out_frame) && `SAME(out_layer)
-                   && `SAME(out_iter) && `SAME(out_lane);
-
   always_comb begin
     if (first_q) begin
       assume (!rst_n);
-      assume (state_same && data_same);
     end
     assume (!(in_valid && gold_in_ready && in_tag.pos_last && prev_last_q));
   end
@@ -129,8 +118,28 @@ module m013_syndrome
   // ---------------------------------------------------------------------------
   // Lemmas
   // ---------------------------------------------------------------------------
+  // The reset registers agree from the start, the others wherever their
+  // stage holds an edge, an open row or a result.
+  `define SAME(name) (u_gold.name == u_mut.name)
+
+  logic control_same;
+  logic edge_same;
+  logic term_same;
+  logic data_same;
+
+  assign control_same = `SAME(edge_valid_q1) && `SAME(edge_last_q1) && `SAME(term_valid_q2)
+                     && `SAME(term_last_q2) && `SAME(row_open_q) && `SAME(out_valid);
+  assign edge_same    = `SAME(edge_decision_q1) && `SAME(edge_coef_q1) && `SAME(edge_gf256_q1)
+                     && `SAME(edge_poly_q1) && `SAME(edge_row_q1);
+  assign term_same    = `SAME(term_product_q2) && `SAME(term_row_q2);
+  assign data_same    = `SAME(out_satisfied) && `SAME(out_frame) && `SAME(out_layer)
+                     && `SAME(out_iter) && `SAME(out_lane);
+
   always_comb begin
-    assert (state_same);
+    assert (control_same);
+    assert (!u_gold.edge_valid_q1 || edge_same);
+    assert (!u_gold.term_valid_q2 || term_same);
+    assert (!u_gold.row_open_q || `SAME(row_sum_q));
     assert (!gold_out_valid || data_same);
     assert (prev_last_q == u_gold.edge_last_q1);
     assert (!(u_gold.edge_last_q1 && u_gold.term_last_q2));

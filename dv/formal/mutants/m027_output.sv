@@ -2,10 +2,12 @@
 // m027_output.sv : output stage miter for mutant M027
 // =============================================================================
 
-// The original and the mutant share every input and their first state. After
-// a reset only the mutant's groups-done flag is set, and the flag is read in
-// the bits state alone, which every job enters after the head handshake that
-// clears the flag.
+// The original and the mutant share every input and start from a reset, with
+// the registers outside the reset free in each copy. After the reset only
+// the mutant's groups-done flag is set, and the flag is read in the bits
+// state alone, which every job enters after the head handshake that clears
+// it. The outputs are proved equal by k-induction from the reset (depth in
+// m027.sby).
 module m027_output
   import spb_pkg::*;
   import spb_core_pkg::*;
@@ -106,7 +108,7 @@ module m027_output
   );
 
   // ---------------------------------------------------------------------------
-  // Start
+  // Reset in the first cycle
   // ---------------------------------------------------------------------------
   logic first_q = 1'b1;
 
@@ -114,35 +116,62 @@ module m027_output
     first_q <= 1'b0;
   end
 
-  `define SAME(name) (u_gold.name == u_mut.name)
-
-  logic state_same;
-  logic flag_same;
-
-  assign state_same = `SAME(state_q) && `SAME(frame_q) && `SAME(gf256_q) && `SAME(k_q) && `SAME(left_q)
-                   && `SAME(group_q) && `SAME(pending_q) && `SAME(acc_q) && `SAME(fill_q)
-                   && `SAME(with_bits_q) && `SAME(res_job) && `SAME(res_status) && `SAME(res_iters)
-                   && `SAME(res_cause) && `SAME(res_info_bits);
-
-  // The flags may differ only while both wait for a head (state 0, OUT_IDLE)
-  localparam logic [1:0] IDLE = 2'd0;
-
-  assign flag_same = `SAME(groups_done_q) || u_gold.state_q == IDLE;
-
   always_comb begin
     if (first_q) begin
       assume (!rst_n);
-      assume (state_same);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Outputs and lemmas
+  // Outputs
   // ---------------------------------------------------------------------------
+  // Handshakes always agree, data while it is valid
+  `define SAME(name) (u_gold.name == u_mut.name)
+
   always_comb begin
-    assert (gold == mutant);
-    assert (state_same);
-    assert (flag_same);
+    assert (gold.head_ready == mutant.head_ready);
+    assert (gold.head_free == mutant.head_free);
+    assert (gold.db_req == mutant.db_req);
+    assert (gold.res_valid == mutant.res_valid);
+    assert (gold.bits_valid == mutant.bits_valid);
+    assert (gold.bits_last == mutant.bits_last);
+    if (gold.db_req) begin
+      assert (gold.db_frame == mutant.db_frame);
+      assert (gold.db_addr == mutant.db_addr);
+    end
+    if (gold.res_valid) begin
+      assert (gold.res_job == mutant.res_job);
+      assert (gold.res_status == mutant.res_status);
+      assert (gold.res_iters == mutant.res_iters);
+      assert (gold.res_cause == mutant.res_cause);
+      assert (gold.res_info_bits == mutant.res_info_bits);
+    end
+    if (gold.bits_valid) begin
+      assert (gold.bits_data == mutant.bits_data);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lemmas
+  // ---------------------------------------------------------------------------
+  // The reset registers agree from the start. The others, and the flag, may
+  // differ only while both wait for their first head (state 0, OUT_IDLE).
+  localparam logic [1:0] IDLE = 2'd0;
+
+  logic control_same;
+  logic job_same;
+
+  assign control_same = `SAME(state_q) && `SAME(left_q) && `SAME(group_q) && `SAME(pending_q)
+                     && `SAME(fill_q);
+  assign job_same     = `SAME(frame_q) && `SAME(gf256_q) && `SAME(k_q) && `SAME(acc_q) && `SAME(with_bits_q)
+                     && `SAME(groups_done_q) && `SAME(res_job) && `SAME(res_status) && `SAME(res_iters)
+                     && `SAME(res_cause) && `SAME(res_info_bits);
+
+  always_comb begin
+    assert (control_same);
+    if (u_gold.state_q != IDLE) begin
+      assert (job_same);
+    end
   end
 
   // ---------------------------------------------------------------------------
