@@ -2,8 +2,9 @@
 // fv_sorter.sv : one sorter context fed valid messages at n_m = 8
 // =============================================================================
 
-// Operands are free valid messages over GF(64) at n_m = 8 with small costs,
-// the budget anywhere from n_m to 2.n_m and the offset free.
+// Operands are free valid messages over GF(64) at n_m = 8 with costs up to
+// 15, the budget anywhere from n_m to 2.n_m and the offset free. With
+// SATURATE the costs run up to COST_MAX, so sums of two costs saturate too.
 module fv_sorter
   import spb_pkg::*;
   import spb_cn_pkg::*;
@@ -21,7 +22,11 @@ module fv_sorter
   localparam int TAG_BITS  = 2;
   localparam int FV_NM     = 8;
   localparam int SYM_LIMIT = 64;
+`ifdef SATURATE
+  localparam int COST_TOP  = COST_MAX;
+`else
   localparam int COST_TOP  = 15;
+`endif
 
   // ---------------------------------------------------------------------------
   // Reset in the first cycle
@@ -375,6 +380,7 @@ module fv_sorter
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
+`ifndef SATURATE
   c_result: cover property (@(posedge clk) rst_n && result_valid && result_ready);
 
   c_two_results: cover property (@(posedge clk)
@@ -384,5 +390,25 @@ module fv_sorter
   c_duplicate: cover property (@(posedge clk) rst_n && u_dut.take && u_dut.dup_drop_q2);
 
   c_fill: cover property (@(posedge clk) rst_n && u_dut.move && int'(u_dut.collect_count_q) < FV_NM);
+`else
+  // A candidate on the list whose sum of costs is past COST_MAX, and a
+  // result whose last entry and compensation sit at COST_MAX
+  logic cell_past_max;
+
+  always_comb begin
+    cell_past_max = 1'b0;
+    for (int k = 0; k < FV_NM; k++) begin
+      if (u_dut.cell_q[k].valid && u_dut.cell_q[k].cost > SUM_W'(COST_MAX)) begin
+        cell_past_max = 1'b1;
+      end
+    end
+  end
+
+  c_cell_past_max: cover property (@(posedge clk) rst_n && u_dut.busy_q && cell_past_max);
+
+  c_result_saturated: cover property (@(posedge clk)
+    rst_n && result_valid && result_msg.entry[FV_NM-1].cost == COST_W'(COST_MAX)
+    && result_msg.comp == COST_W'(COST_MAX) && result_msg.entry[0].cost < COST_W'(COST_MAX));
+`endif
 
 endmodule
