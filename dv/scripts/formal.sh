@@ -25,6 +25,8 @@ checks=(
   "validate   cover"
   "ring_cq    prove"
   "ring_cq    cover"
+  "ring_cq    progress"
+  "ring_cq    prog_cover"
   "inline_seq prove"
   "inline_seq progress"
   "inline_seq cover"
@@ -33,6 +35,10 @@ checks=(
   "out_packet cover"
   "sorter     prove"
   "sorter     cover"
+  "sorter     saturate"
+  "sorter     sat_cover"
+  "enc_start  prove"
+  "enc_start  cover"
 )
 
 status=0
