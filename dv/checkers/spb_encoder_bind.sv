@@ -28,6 +28,8 @@ bind spb_encoder spb_encoder_checker u_encoder_checker (
   .done_valid         (done_valid),
   .done_ready         (done_ready),
   .done_cpl           (done_cpl),
+  .scan_start         (u_scan.start),
+  .scan_done          (u_scan.done),
   .scan_word_count    (u_scan.word_count_q),
   .scan_word_pop      (u_scan.word_pop),
   .scan_par_count     (u_scan.u_final.par_count_q),

@@ -33,7 +33,9 @@ module spb_encoder_checker
   input logic                            done_ready,
   input spb_cpl_t                        done_cpl,
 
-  // Scan pass queues
+  // Scan pass
+  input logic             scan_start,
+  input logic             scan_done,
   input logic [      1:0] scan_word_count,
   input logic             scan_word_pop,
   input logic [      4:0] scan_par_count,
@@ -210,6 +212,38 @@ module spb_encoder_checker
                    && (done_cpl.status == ST_BAD_PROFILE) == refused_q
                    && (done_cpl.status == ST_CONVERGED) == !refused_q
                    && (done_cpl.cause == CAUSE_NONE) == !refused_q);
+
+  // ---------------------------------------------------------------------------
+  // Scan starts
+  // ---------------------------------------------------------------------------
+  // A scan starts only after the one before is done, and at least five cycles
+  // after that done, so no edge of the old scan is left in its stages.
+  localparam int SCAN_GAP = 5;
+
+  logic scan_busy_q;
+  int   since_scan_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_busy_q  <= 1'b0;
+      since_scan_q <= SCAN_GAP;
+    end else begin
+      if (scan_start) begin
+        scan_busy_q <= 1'b1;
+      end else if (scan_done) begin
+        scan_busy_q <= 1'b0;
+      end
+      if (scan_done) begin
+        since_scan_q <= 0;
+      end else if (since_scan_q < SCAN_GAP) begin
+        since_scan_q <= since_scan_q + 1;
+      end
+    end
+  end
+
+  a_scan_start_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> !scan_busy_q && since_scan_q >= SCAN_GAP - 1)
+  else $error("scan started %0d cycles after the last done, busy %0d", since_scan_q + 1, scan_busy_q);
 
   // ---------------------------------------------------------------------------
   // Queues

@@ -3,18 +3,23 @@
 // =============================================================================
 
 bind spb_ring_cq spb_ring_cq_order_checker u_ring_cq_order_checker (
-  .clk        (clk),
-  .rst_n      (rst_n),
-  .acc_push   (acc_push),
-  .acc_ring   (acc_ring),
-  .acc_tag    (acc_tag),
-  .acc_seq    (acc_seq),
-  .cpl_valid  (cpl_valid),
-  .cpl        (cpl),
-  .waiting    (wr_state_q == W_WAIT),
-  .rec_done   (rec_done),
-  .rec_err    (rec_err),
-  .rec_written(rec_written),
-  .rec_ring   (rec_ring),
-  .record     (record_q)
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .acc_push     (acc_push),
+  .acc_ring     (acc_ring),
+  .acc_tag      (acc_tag),
+  .acc_seq      (acc_seq),
+  .cpl_valid    (cpl_valid),
+  .cpl          (cpl),
+  .ready        (ready),
+  .rec_cmd_valid(rec_cmd_valid),
+  .rec_cmd_ready(rec_cmd_ready),
+  .rec_valid    (rec_valid),
+  .rec_ready    (rec_ready),
+  .waiting      (wr_state_q == W_WAIT),
+  .rec_done     (rec_done),
+  .rec_err      (rec_err),
+  .rec_written  (rec_written),
+  .rec_ring     (rec_ring),
+  .record       (record_q)
 );

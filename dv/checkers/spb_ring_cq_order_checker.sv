@@ -15,12 +15,17 @@ module spb_ring_cq_order_checker
   input logic                  cpl_valid,
   input spb_cpl_t              cpl,
 
-  input logic                      waiting,
-  input logic                      rec_done,
-  input logic                      rec_err,
-  input logic                      rec_written,
-  input logic         [RING_W-1:0] rec_ring,
-  input spb_cpl_rec_t              record
+  input logic         [NUM_RINGS-1:0] ready,
+  input logic                         rec_cmd_valid,
+  input logic                         rec_cmd_ready,
+  input logic                         rec_valid,
+  input logic                         rec_ready,
+  input logic                         waiting,
+  input logic                         rec_done,
+  input logic                         rec_err,
+  input logic                         rec_written,
+  input logic         [   RING_W-1:0] rec_ring,
+  input spb_cpl_rec_t                 record
 );
 
   // ---------------------------------------------------------------------------
@@ -101,6 +106,53 @@ module spb_ring_cq_order_checker
         oldest.tag,
         oldest.seq
     );
+
+  // ---------------------------------------------------------------------------
+  // Write within the bound
+  // ---------------------------------------------------------------------------
+  // A record ready at the head of its ring waits at most BASE cycles plus the
+  // cycles in which the write side held the command, a beat or the response:
+  // one write of every other ring, with its pick, and its own. A failed write
+  // in the wait voids the count, as the record may go round again.
+  localparam int WRITE_CYCLES = 4;
+  localparam int BASE = (NUM_RINGS - 1) * (WRITE_CYCLES + 1) + WRITE_CYCLES;
+
+  int unsigned          wait_q   [NUM_RINGS];
+  int unsigned          stalls_q [NUM_RINGS];
+  logic [NUM_RINGS-1:0] clean_q;
+  logic                 stalled;
+
+  assign stalled = (rec_cmd_valid && !rec_cmd_ready) || (rec_valid && !rec_ready) || (waiting && !rec_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        wait_q[r]   <= 0;
+        stalls_q[r] <= 0;
+      end
+      clean_q <= '1;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (!ready[r] || (rec_written && rec_ring == RING_W'(unsigned'(r)))) begin
+          wait_q[r]   <= 0;
+          stalls_q[r] <= 0;
+          clean_q[r]  <= 1'b1;
+        end else begin
+          wait_q[r]   <= wait_q[r] + 1;
+          stalls_q[r] <= stalls_q[r] + (stalled ? 1 : 0);
+          if (waiting && rec_done && rec_err) begin
+            clean_q[r] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_wait
+    a_record_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) clean_q[r] |-> wait_q[r] <= BASE + stalls_q[r])
+    else $error("ring %0d record ready %0d cycles with %0d stalled", r, wait_q[r], stalls_q[r]);
+  end
 
   // ---------------------------------------------------------------------------
   // Cover points
