@@ -311,6 +311,8 @@ cycle after the request, and every consumer registers it in that cycle, so no un
 depends on a macro holding its output. A read of the address written in the same cycle
 is undefined and never happens. Arrays above 4,096 bits correspond to ASAP7 fakeram
 (one port) or fakeregfile (1R1W) macros, and smaller arrays are built from registers.
+The macro simulation models return unknown read data after every cycle without a read,
+so the wrappers hold read data between reads only where they are built from registers.
 
 The memories of the two builds are listed below. A memory is split into banks only
 where the banks are accessed in the same cycle.

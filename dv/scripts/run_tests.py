@@ -39,8 +39,8 @@ def parse_testlist(path):
         timeout = [token for token in tokens if token.startswith("timeout=")]
         fields = [token for token in tokens if not token.startswith("timeout=")]
         where = f"{path}:{number}"
-        if len(fields) < 3 or fields[1] not in ("tb", "top", "py"):
-            errors.append(f"{where}: expected '<name> <tb|top|py> <target> ...'")
+        if len(fields) < 3 or fields[1] not in ("tb", "tbm", "top", "py"):
+            errors.append(f"{where}: expected '<name> <tb|tbm|top|py> <target> ...'")
             continue
         name, kind, target, args = fields[0], fields[1], fields[2], fields[3:]
         if kind != "py" and not (args and args[0].isdigit()):
@@ -106,8 +106,8 @@ def build(key):
 
 
 def command_of(test):
-    if test["kind"] == "tb":
-        binary = BUILD_DIR / "tb" / test["target"] / ("Vtb_" + test["target"])
+    if test["kind"] in ("tb", "tbm"):
+        binary = BUILD_DIR / test["kind"] / test["target"] / ("Vtb_" + test["target"])
         seed = test["args"][0]
         return [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + test["args"][1:]
     if test["kind"] == "top":

@@ -1,0 +1,27 @@
+// =============================================================================
+// fakeram7_64x28.v : fakeram7_64x28 macro simulation model
+// =============================================================================
+
+module fakeram7_64x28 (
+  input          clk,
+  input          ce_in,
+  input          we_in,
+  input    [5:0] addr_in,
+  input   [27:0] wd_in,
+  output  [27:0] rd_out
+);
+
+  spb_fakeram_model #(
+    .DEPTH     (64),
+    .WIDTH     (28),
+    .ADDR_WIDTH(6)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,14 @@
+dv/netlist/macros/spb_fakeram_model.v
+dv/netlist/macros/spb_fakeregfile_model.v
+dv/netlist/macros/fakeram7_256x256.v
+dv/netlist/macros/fakeram7_64x256.v
+dv/netlist/macros/fakeram7_2048x39.v
+dv/netlist/macros/fakeram7_256x34.v
+dv/netlist/macros/fakeram7_256x32.v
+dv/netlist/macros/fakeram7_128x64.v
+dv/netlist/macros/fakeram7_64x28.v
+dv/netlist/macros/fakeram7_64x25.v
+dv/netlist/macros/fakeram7_64x21.v
+dv/netlist/macros/fakeregfile_128x64.v
+dv/netlist/macros/fakeregfile_64x64.v
+dv/netlist/macros/fakeregfile_32x46.v
