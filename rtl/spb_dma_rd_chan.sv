@@ -127,16 +127,26 @@ module spb_dma_rd_chan
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (cmd_fire) begin
-      ar_line_q   <= cmd_addr[AXI_AW-1:OFF_W];
-      ar_left_q   <= cnt_t'(cmd_end >> OFF_W);
-      in_total_q  <= cnt_t'(cmd_end >> OFF_W);
-      out_total_q <= out_cnt_t'((len_t'(cmd_len) + len_t'(OUT_BYTES - 1)) >> 3);
-      tail_q      <= cmd_len[2:0];
+  // The burst size feeds the read-address arbiter through the request flag,
+  // so the walk is reset to keep that flag known from reset on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_line_q <= '0;
+      ar_left_q <= '0;
+    end else if (cmd_fire) begin
+      ar_line_q <= cmd_addr[AXI_AW-1:OFF_W];
+      ar_left_q <= cnt_t'(cmd_end >> OFF_W);
     end else if (req_valid && req_ready) begin
       ar_line_q <= ar_line_q + line_t'(burst);
       ar_left_q <= ar_left_q - burst;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_fire) begin
+      in_total_q  <= cnt_t'(cmd_end >> OFF_W);
+      out_total_q <= out_cnt_t'((len_t'(cmd_len) + len_t'(OUT_BYTES - 1)) >> 3);
+      tail_q      <= cmd_len[2:0];
     end
   end
 
