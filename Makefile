@@ -11,7 +11,7 @@ ARGS   ?=
 YOSYS := TMPDIR=/tmp yosys
 
 .PHONY: all lint elab test mutants clean format soak
-.PHONY: accuracy coverage formal synth pnr
+.PHONY: accuracy coverage formal synth pnr netlist xcheck help
 
 all: lint elab test
 
@@ -168,6 +168,25 @@ synth pnr:
 	cd $(ROOT) && syn/flow.sh $@ $(UNIT)
 
 # -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+# Both targets synthesize with syn/flow.sh into SYN_WORK and simulate the
+# netlist in Icarus with the ASAP7 cell models and the RAM macro models. The
+# units and their control outputs are listed in dv/netlist/units.txt.
+# make netlist compares one unit's netlist with its RTL in Verilator on random
+# stimulus (UNIT, spb_offload_cpl by default). make xcheck starts every flop at
+# X and fails on a control output still unknown after reset (UNIT, or every
+# listed unit). The stimulus, outputs and logs go in the build folder's netlist
+# folder. ARGS=--reuse keeps a netlist in SYN_WORK that is newer than the RTL.
+NETLIST_UNIT ?= $(or $(UNIT),spb_offload_cpl)
+
+netlist:
+	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py compare $(NETLIST_UNIT) $(ARGS)
+
+xcheck:
+	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py xcheck $(UNIT) $(ARGS)
+
+# -----------------------------------------------------------------------------
 # Formal proofs
 # -----------------------------------------------------------------------------
 formal:
@@ -186,3 +205,19 @@ coverage:
 # -----------------------------------------------------------------------------
 clean:
 	rm -rf $(ROOT)/build
+
+help:
+	@echo "make lint       Verilator and slang lint, Verible layout, schedule ROM check"
+	@echo "make format     Verible layout of the RTL and checker files"
+	@echo "make elab       Yosys elaboration checks of both builds"
+	@echo "make test       unit and top-level tests (ARGS passes run_tests.py options)"
+	@echo "make coverage   line, branch and cover-point coverage of the last make test"
+	@echo "make formal     SymbiYosys proofs"
+	@echo "make mutants    deliberate RTL test bugs against their tests"
+	@echo "make soak       reconfiguration soak of both builds"
+	@echo "make accuracy   fixed-point model against floating-point BP"
+	@echo "make synth      ASAP7 synthesis (UNIT=<module> for one unit)"
+	@echo "make pnr        ASAP7 layout (UNIT=<module> for one unit)"
+	@echo "make netlist    netlist of UNIT in Icarus against its RTL (spb_offload_cpl by default)"
+	@echo "make xcheck     netlist started from X, control outputs known after reset"
+	@echo "make clean      remove the build folder"

@@ -1,0 +1,428 @@
+#!/usr/bin/env python3
+# =============================================================================
+# netlist.py : gate-level simulation of synthesized units
+# =============================================================================
+
+import argparse
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+UNITS = ROOT / "dv/netlist/units.txt"
+MACROS = ROOT / "dv/netlist/macros/macros.f"
+BUILD_DIR = Path(os.environ.get("SPB_BUILD_DIR", "build"))
+
+CELL_FILES = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+              "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
+              "asap7sc7p5t_SIMPLE_RVT_TT_201020.v"]
+
+RESET_CYCLES = 4
+XCHECK_CYCLES = 64
+COMPARE_CYCLES = 3000
+SIM_TIMEOUT = 1800
+
+
+class CheckError(Exception):
+    pass
+
+
+def say(text):
+    print(text, flush=True)
+
+
+# -----------------------------------------------------------------------------
+# Unit list
+# -----------------------------------------------------------------------------
+def read_units():
+    """Unit name to its list of control outputs (name, name[bit] or name[msb])."""
+    units = {}
+    for number, raw in enumerate(UNITS.read_text().splitlines(), start=1):
+        tokens = raw.split("#", 1)[0].split()
+        if not tokens:
+            continue
+        if len(tokens) < 2:
+            raise CheckError(f"{UNITS.name}:{number}: a unit needs at least one control output")
+        units[tokens[0]] = tokens[1:]
+    return units
+
+
+# -----------------------------------------------------------------------------
+# Tools, synthesis and cell models
+# -----------------------------------------------------------------------------
+def need_tools(names):
+    for name in names:
+        if shutil.which(name) is None:
+            raise CheckError(f"{name} is not on PATH")
+    if not os.environ.get("FLOW_HOME"):
+        raise CheckError("FLOW_HOME is not set, so the ASAP7 cell models are not available")
+
+
+def synthesize(unit, reuse):
+    """Run the project flow on one unit and return its netlist and cell count.
+
+    The flow names its build folder (SYN_WORK or its own default) in its first
+    line, and the netlist is looked up there.
+    """
+    sources = list((ROOT / "rtl").glob("*.sv")) + [ROOT / "syn/config.mk"]
+    if reuse and os.environ.get("SYN_WORK"):
+        folder = Path(os.environ["SYN_WORK"]).resolve() / unit
+        netlist = folder / "results/asap7" / unit / "base/1_2_yosys.v"
+        summary = folder / "synth_summary.txt"
+        newest = max(path.stat().st_mtime for path in sources)
+        if netlist.exists() and summary.exists() and netlist.stat().st_mtime > newest:
+            say(f"{unit}: netlist up to date")
+            return netlist, cell_count(unit, summary)
+
+    start = time.monotonic()
+    say(f"{unit}: synthesizing with syn/flow.sh")
+    process = subprocess.run([str(ROOT / "syn/flow.sh"), "synth", unit], cwd=ROOT, stdout=subprocess.PIPE,
+                             stderr=subprocess.STDOUT, text=True)
+    folder = re.search(rf"^synth {unit}: build folder (\S+), log", process.stdout, re.MULTILINE)
+    # Negative slack fails the flow but leaves a usable netlist.
+    done = re.search(rf"^synth {unit}: done in", process.stdout, re.MULTILINE)
+    tail = " / ".join(process.stdout.strip().splitlines()[-3:])
+    if not folder or not done:
+        raise CheckError(f"{unit}: synthesis failed: {tail}")
+    netlist = Path(folder[1]) / "results/asap7" / unit / "base/1_2_yosys.v"
+    summary = Path(folder[1]) / "synth_summary.txt"
+    if not netlist.exists() or netlist.stat().st_mtime < time.time() - (time.monotonic() - start) - 5:
+        raise CheckError(f"{unit}: the flow left no new netlist at {netlist}")
+    say(f"{unit}: synthesized in {time.monotonic() - start:.0f} s")
+    return netlist, cell_count(unit, summary)
+
+
+def cell_count(unit, summary):
+    cells = re.search(r"^cells\s+(\d+)", summary.read_text(), re.MULTILINE) if summary.exists() else None
+    if not cells:
+        raise CheckError(f"{unit}: no cell count in {summary}")
+    return int(cells[1])
+
+
+def cell_models(folder):
+    """Copies of the ASAP7 cell models that Icarus can read.
+
+    Icarus rejects the edge-sensitive ifnone paths of the sequential models, so
+    the specify blocks are dropped. Their delayed copies of the pins were driven
+    only by the timing checks, so each is tied to its pin instead.
+    """
+    platform = Path(os.environ["FLOW_HOME"]) / "platforms/asap7/verilog/stdcell"
+    folder.mkdir(parents=True, exist_ok=True)
+    copies = []
+    for name in CELL_FILES:
+        source = platform / name
+        if not source.exists():
+            raise CheckError(f"cell model {source} missing")
+        lines, in_specify = [], False
+        for line in source.read_text(errors="replace").splitlines():
+            stripped = line.strip()
+            if stripped.startswith("specify"):
+                in_specify = True
+            if not in_specify:
+                lines.append(line)
+                declared = re.match(r"wire\s+(delayed_\w+(?:\s*,\s*delayed_\w+)*)\s*;", stripped)
+                if declared:
+                    for wire in re.split(r"\s*,\s*", declared[1]):
+                        lines.append(f"\tassign {wire} = {wire[len('delayed_'):]};")
+            if stripped.startswith("endspecify"):
+                in_specify = False
+        copy = folder / name
+        copy.write_text("\n".join(lines) + "\n")
+        copies.append(copy)
+    return copies
+
+
+def macro_models():
+    files = [ROOT / line.strip() for line in MACROS.read_text().splitlines() if line.strip()]
+    for path in files:
+        if not path.exists():
+            raise CheckError(f"macro model {path} missing")
+    return files
+
+
+# -----------------------------------------------------------------------------
+# Ports and testbench
+# -----------------------------------------------------------------------------
+def top_ports(netlist, unit):
+    """Ports of the unit's module in the netlist, in order: (direction, name, width)."""
+    text = netlist.read_text()
+    body = re.search(rf"^module {unit}\(.*?^endmodule", text, re.MULTILINE | re.DOTALL)
+    if not body:
+        raise CheckError(f"module {unit} not found in {netlist}")
+    ports = []
+    for direction, msb, lsb, name in re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;",
+                                                body[0], re.MULTILINE):
+        width = int(msb) - int(lsb) + 1 if msb else 1
+        ports.append((direction, name, width))
+    names = [name for _, name, _ in ports]
+    for required in ("clk", "rst_n"):
+        if required not in names:
+            raise CheckError(f"{unit}: no {required} port in the netlist")
+    return ports
+
+
+def control_bits(unit, ports, controls):
+    """Expressions of the control outputs that must be known, with their labels."""
+    widths = {name: width for direction, name, width in ports if direction == "output"}
+    checks = []
+    for control in controls:
+        match = re.fullmatch(r"(\w+)(?:\[(\d+|msb)\])?", control)
+        if not match or match[1] not in widths:
+            raise CheckError(f"{unit}: control output '{control}' is not an output of the netlist")
+        name, bit = match[1], match[2]
+        if bit is None:
+            checks.append((control, name))
+        else:
+            index = widths[name] - 1 if bit == "msb" else int(bit)
+            if index >= widths[name]:
+                raise CheckError(f"{unit}: '{control}' is past the width of {name}")
+            checks.append((control, f"{name}[{index}]"))
+    return checks
+
+
+def testbench(unit, ports, checks, mode, cycles):
+    """One testbench for both modes and both simulators.
+
+    xcheck holds every input but the reset at zero. compare applies the lines
+    of stimulus.txt, one cycle each, and writes every output to outputs.txt.
+    Inputs change on the falling edge and outputs are sampled just before it.
+    """
+    inputs = [(name, width) for direction, name, width in ports if direction == "input" and name != "clk"]
+    outputs = [(name, width) for direction, name, width in ports if direction == "output"]
+    text = ["`timescale 1ns/10ps", "module spb_netlist_tb;", "  reg clk = 1'b0;"]
+    for name, width in inputs:
+        text.append(f"  reg [{width - 1}:0] {name} = {width}'d0;")
+    for name, width in outputs:
+        text.append(f"  wire [{width - 1}:0] {name};")
+    text += ["  integer cycle;", "  integer unknown;", "  integer stimulus;", "  integer response;",
+             "  integer fields;", ""]
+    connections = ",\n".join(f"    .{name}({name})" for _, name, _ in ports)
+    text += [f"  {unit} u_dut (", connections, "  );", "", "  always #5 clk = ~clk;", ""]
+
+    text.append("  task check_controls;")
+    text.append("    begin")
+    for label, expression in checks:
+        text.append(f"      if (^({expression}) === 1'bx) begin")
+        text.append(f"        $display(\"XOUT {label} cycle %0d value %b\", cycle, {expression});")
+        text.append("        unknown = unknown + 1;")
+        text.append("      end")
+    text += ["    end", "  endtask", ""]
+
+    text += ["  initial begin", "    unknown = 0;", "    rst_n = 1'b0;"]
+    if mode == "xcheck":
+        text += [f"    for (cycle = -{RESET_CYCLES}; cycle < {cycles}; cycle = cycle + 1) begin",
+                 "      @(negedge clk);",
+                 "      if (cycle == 0) rst_n = 1'b1;",
+                 "      if (cycle >= -2) check_controls;",
+                 "    end"]
+        for name, width in outputs:
+            text.append(f"    $display(\"OUT {name} %b\", {name});")
+        text += ["    $display(\"XCHECK %0d unknown\", unknown);", "    $finish;", "  end"]
+    else:
+        reads = " ".join(f"%b" for _ in inputs)
+        targets = ", ".join(name for name, _ in inputs)
+        writes = " ".join(f"%b" for _ in outputs)
+        values = ", ".join(name for name, _ in outputs)
+        text += ["    stimulus = $fopen(\"stimulus.txt\", \"r\");",
+                 "    response = $fopen(\"outputs.txt\", \"w\");",
+                 "    cycle = 0;",
+                 "    fields = 1;",
+                 "    while (fields > 0) begin",
+                 "      @(negedge clk);",
+                 "      if (cycle > 0) begin",
+                 f"        $fdisplay(response, \"{writes}\", {values});",
+                 "      end",
+                 f"      fields = $fscanf(stimulus, \"{reads}\\n\", {targets});",
+                 "      cycle = cycle + 1;",
+                 "    end",
+                 "    $fclose(response);",
+                 "    $display(\"COMPARE %0d cycles\", cycle - 1);",
+                 "    $finish;",
+                 "  end"]
+    text += ["endmodule", ""]
+    return "\n".join(text)
+
+
+def run(command, folder, log, timeout=SIM_TIMEOUT):
+    start = time.monotonic()
+    with open(log, "w") as output:
+        try:
+            process = subprocess.run(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
+                                     stdin=subprocess.DEVNULL, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            raise CheckError(f"{command[0]} timed out after {timeout} s (see {log})")
+    if process.returncode != 0:
+        raise CheckError(f"{command[0]} failed with exit code {process.returncode} (see {log})")
+    return log.read_text(errors="replace"), time.monotonic() - start
+
+
+def icarus(unit, folder, netlist, cells, macros):
+    command = ["iverilog", "-g2012", "-o", "netlist.vvp", "-s", "spb_netlist_tb", "tb.v", str(netlist)]
+    command += [str(path.resolve()) for path in cells + macros]
+    run(command, folder, folder / "iverilog.log")
+    return run(["vvp", "-n", "netlist.vvp"], folder, folder / "vvp.log")
+
+
+# -----------------------------------------------------------------------------
+# Start-from-X check
+# -----------------------------------------------------------------------------
+def xcheck(unit, controls, options, cells, macros):
+    netlist, count = synthesize(unit, options.reuse)
+    folder = BUILD_DIR / "netlist" / unit / "xcheck"
+    folder.mkdir(parents=True, exist_ok=True)
+    ports = top_ports(netlist, unit)
+    checks = control_bits(unit, ports, controls)
+    (folder / "tb.v").write_text(testbench(unit, ports, checks, "xcheck", XCHECK_CYCLES))
+    text, seconds = icarus(unit, folder, netlist, cells, macros)
+    result = re.search(r"^XCHECK (\d+) unknown", text, re.MULTILINE)
+    if not result:
+        raise CheckError(f"{unit}: no XCHECK line in {folder / 'vvp.log'}")
+    data_unknown = 0
+    for name, value in re.findall(r"^OUT (\w+) ([01xz]+)$", text, re.MULTILINE):
+        data_unknown += value.count("x") + value.count("z")
+    unknown = [line for line in text.splitlines() if line.startswith("XOUT")]
+    names = sorted({line.split()[1] for line in unknown})
+    summary = (f"{unit}: {count} cells, {len(checks)} control outputs, Icarus {seconds:.1f} s, "
+               f"{data_unknown} other output bits unknown after {XCHECK_CYCLES} idle cycles")
+    if unknown:
+        return False, f"{summary}; unknown after reset: {' '.join(names)}"
+    return True, summary
+
+
+# -----------------------------------------------------------------------------
+# Netlist against RTL
+# -----------------------------------------------------------------------------
+def rtl_files():
+    files = sorted((ROOT / "rtl").glob("*.sv"))
+    packages = [path for path in files if path.name.endswith("_pkg.sv")]
+    order = ["spb_pkg.sv"]
+    packages.sort(key=lambda path: (path.name not in order, path.name))
+    return packages + [path for path in files if path not in packages]
+
+
+def compare(unit, controls, options, cells, macros):
+    netlist, count = synthesize(unit, options.reuse)
+    folder = BUILD_DIR / "netlist" / unit / "compare"
+    rtl_folder = folder / "rtl"
+    rtl_folder.mkdir(parents=True, exist_ok=True)
+    ports = top_ports(netlist, unit)
+    checks = control_bits(unit, ports, controls)
+    bench = testbench(unit, ports, checks, "compare", 0)
+    (folder / "tb.v").write_text(bench)
+
+    # Stimulus: random inputs, a reset at the start and one in mid-run
+    generator = random.Random(options.seed)
+    inputs = [(name, width) for direction, name, width in ports if direction == "input" and name != "clk"]
+    lines = []
+    for cycle in range(options.cycles):
+        values = []
+        for name, width in inputs:
+            if name == "rst_n":
+                low = cycle < RESET_CYCLES or options.cycles // 2 <= cycle < options.cycles // 2 + 2
+                values.append("0" if low else "1")
+            else:
+                values.append(format(generator.getrandbits(width), f"0{width}b"))
+        lines.append(" ".join(values))
+    (folder / "stimulus.txt").write_text("\n".join(lines) + "\n")
+    shutil.copy(folder / "stimulus.txt", rtl_folder / "stimulus.txt")
+
+    # RTL with Verilator, through the same macro mapping as the netlist. Its
+    # state starts at zero, because synthesis ties a register that only ever
+    # loads a constant (the low bits of an aligned address) to that constant.
+    command = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-initial", "0", "--x-assign", "0", "-O1", "+define+SPB_SYNTH_MACROS",
+               "--top-module", "spb_netlist_tb", "-Mdir", str((rtl_folder / "obj").resolve()), "-j", "2",
+               str((folder / "tb.v").resolve())]
+    command += [str(path.resolve()) for path in rtl_files() + macros]
+    run(command, rtl_folder, rtl_folder / "verilator.log", timeout=3600)
+    run([str((rtl_folder / "obj/Vspb_netlist_tb").resolve())], rtl_folder, rtl_folder / "sim.log")
+    text, seconds = icarus(unit, folder, netlist, cells, macros)
+
+    expected = (rtl_folder / "outputs.txt").read_text().splitlines()
+    actual = (folder / "outputs.txt").read_text().splitlines()
+    if len(expected) != options.cycles or len(actual) != options.cycles:
+        raise CheckError(f"{unit}: {len(expected)} RTL and {len(actual)} netlist output lines "
+                         f"for {options.cycles} cycles")
+    outputs = [(name, width) for direction, name, width in ports if direction == "output"]
+    control_names = {re.match(r"\w+", control)[0] for control in controls}
+    mismatches, unknown, compared, toggles, wrong = {}, 0, 0, 0, 0
+    previous = None
+    for cycle, (rtl_line, gate_line) in enumerate(zip(expected, actual)):
+        rtl_values, gate_values = rtl_line.split(), gate_line.split()
+        if len(rtl_values) != len(outputs) or len(gate_values) != len(outputs):
+            raise CheckError(f"{unit}: cannot parse output line {cycle}")
+        if previous is not None and rtl_values != previous:
+            toggles += 1
+        previous = rtl_values
+        for (name, width), rtl_value, gate_value in zip(outputs, rtl_values, gate_values):
+            if len(rtl_value) != width or len(gate_value) != width or re.search(r"[^01]", rtl_value):
+                raise CheckError(f"{unit}: cannot parse {name} on output line {cycle}")
+            for rtl_bit, gate_bit in zip(rtl_value, gate_value):
+                if gate_bit in "xz":
+                    unknown += 1
+                    if name in control_names and cycle >= RESET_CYCLES:
+                        mismatches.setdefault(name, f"{name} unknown at cycle {cycle}")
+                        wrong += 1
+                elif gate_bit != rtl_bit:
+                    mismatches.setdefault(name, f"{name} at cycle {cycle}: RTL {rtl_value}, netlist {gate_value}")
+                    wrong += 1
+                    break
+                else:
+                    compared += 1
+    summary = (f"{unit}: {count} cells, {options.cycles} cycles, {compared} output bits equal, "
+               f"{unknown} unknown in the netlist, outputs changed on {toggles} cycles, Icarus {seconds:.1f} s")
+    if toggles == 0:
+        return False, f"{summary}; the outputs never changed"
+    if mismatches:
+        return False, f"{summary}; {wrong} mismatches, first of each output: {'; '.join(mismatches.values())}"
+    return True, summary
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description="Gate-level simulation of synthesized units in Icarus.")
+    parser.add_argument("mode", choices=["xcheck", "compare"])
+    parser.add_argument("units", nargs="*", help="units of the unit list (default: all for xcheck)")
+    parser.add_argument("--reuse", action="store_true", help="keep a netlist in SYN_WORK newer than the RTL")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cycles", type=int, default=COMPARE_CYCLES)
+    options = parser.parse_args()
+    os.chdir(ROOT)
+
+    results = []
+    try:
+        need_tools(["iverilog", "vvp", "yosys"] + (["verilator"] if options.mode == "compare" else []))
+        units = read_units()
+        chosen = options.units or (list(units) if options.mode == "xcheck" else [])
+        if not chosen:
+            raise CheckError("compare needs a unit")
+        for unit in chosen:
+            if unit not in units:
+                raise CheckError(f"{unit} is not in the unit list")
+        cells = cell_models(BUILD_DIR / "netlist" / "cells")
+        macros = macro_models()
+    except CheckError as error:
+        say(f"FAIL {options.mode}: {error}")
+        return 1
+
+    for unit in chosen:
+        try:
+            check = xcheck if options.mode == "xcheck" else compare
+            passed, summary = check(unit, units[unit], options, cells, macros)
+        except CheckError as error:
+            passed, summary = False, str(error)
+        say(f"{'PASS' if passed else 'FAIL'} {options.mode} {summary}")
+        results.append(passed)
+    say(f"{options.mode}: {results.count(True)} passed, {results.count(False)} failed")
+    return 0 if all(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
