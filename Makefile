@@ -103,14 +103,16 @@ $(BUILD_DIR)/tb/%/model: FORCE
 	  $(call file_flags,dv/tb/$*/flags) $(call cov_flags,tb_$*) -f dv/tb/$*/files.f $(wildcard dv/tb/$*/*.cpp))
 
 # The same testbenches against the RAM macro simulation models: SPB_SYNTH_MACROS
-# makes the RAM wrappers map their arrays to ASAP7 macros as in synthesis.
+# makes the RAM wrappers map their arrays to ASAP7 macros as in synthesis. These
+# models carry no coverage, because the wrappers' macro choice runs at
+# elaboration and its functions would count as lines never executed.
 MACRO_FLAGS := +define+SPB_SYNTH_MACROS -f dv/netlist/macros/macros.f
 
 $(BUILD_DIR)/tbm/%/model: FORCE
 	@mkdir -p $(@D)
 	cd $(ROOT) && verilator $(if $(wildcard dv/tb/$*/*.cpp),--cc --exe --build,--binary --no-timing) -j $(TB_JOBS) \
 	  $(SIM_FLAGS) $(addprefix -MAKEFLAGS ,$(TB_OPT)) --top-module tb_$* -Mdir $(@D) \
-	  $(call file_flags,dv/tb/$*/flags) $(call cov_flags,tb_$*) $(MACRO_FLAGS) -f dv/tb/$*/files.f \
+	  $(call file_flags,dv/tb/$*/flags) $(MACRO_FLAGS) -f dv/tb/$*/files.f \
 	  $(wildcard dv/tb/$*/*.cpp)
 
 # Binds to a module absent from a build do not elaborate, so each build has
