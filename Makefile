@@ -11,7 +11,7 @@ ARGS   ?=
 YOSYS := TMPDIR=/tmp yosys
 
 .PHONY: all lint elab test mutants clean format soak
-.PHONY: accuracy coverage formal synth pnr
+.PHONY: accuracy coverage formal synth pnr netlist xcheck help
 
 all: lint elab test
 
@@ -102,6 +102,19 @@ $(BUILD_DIR)/tb/%/model: FORCE
 	  $(SIM_FLAGS) $(addprefix -MAKEFLAGS ,$(TB_OPT)) --top-module tb_$* -Mdir $(@D) \
 	  $(call file_flags,dv/tb/$*/flags) $(call cov_flags,tb_$*) -f dv/tb/$*/files.f $(wildcard dv/tb/$*/*.cpp))
 
+# The same testbenches against the RAM macro simulation models: SPB_SYNTH_MACROS
+# makes the RAM wrappers map their arrays to ASAP7 macros as in synthesis. These
+# models carry no coverage, because the wrappers' macro choice runs at
+# elaboration and its functions would count as lines never executed.
+MACRO_FLAGS := +define+SPB_SYNTH_MACROS -f dv/netlist/macros/macros.f
+
+$(BUILD_DIR)/tbm/%/model: FORCE
+	@mkdir -p $(@D)
+	cd $(ROOT) && verilator $(if $(wildcard dv/tb/$*/*.cpp),--cc --exe --build,--binary --no-timing) -j $(TB_JOBS) \
+	  $(SIM_FLAGS) $(addprefix -MAKEFLAGS ,$(TB_OPT)) --top-module tb_$* -Mdir $(@D) \
+	  $(call file_flags,dv/tb/$*/flags) $(MACRO_FLAGS) -f dv/tb/$*/files.f \
+	  $(wildcard dv/tb/$*/*.cpp)
+
 # Binds to a module absent from a build do not elaborate, so each build has
 # its own checker list.
 $(BUILD_DIR)/top/%/model: FORCE
@@ -157,6 +170,25 @@ synth pnr:
 	cd $(ROOT) && syn/flow.sh $@ $(UNIT)
 
 # -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+# Both targets synthesize with syn/flow.sh into SYN_WORK and simulate the
+# netlist in Icarus with the ASAP7 cell models and the RAM macro models. The
+# units and their control outputs are listed in dv/netlist/units.txt.
+# make netlist compares one unit's netlist with its RTL in Verilator on random
+# stimulus (UNIT, spb_offload_cpl by default). make xcheck starts every flop at
+# X and fails on a control output still unknown after reset (UNIT, or every
+# listed unit). The stimulus, outputs and logs go in the build folder's netlist
+# folder. ARGS=--reuse keeps a netlist in SYN_WORK that is newer than the RTL.
+NETLIST_UNIT ?= $(or $(UNIT),spb_offload_cpl)
+
+netlist:
+	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py compare $(NETLIST_UNIT) $(ARGS)
+
+xcheck:
+	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py xcheck $(UNIT) $(ARGS)
+
+# -----------------------------------------------------------------------------
 # Formal proofs
 # -----------------------------------------------------------------------------
 formal:
@@ -175,3 +207,19 @@ coverage:
 # -----------------------------------------------------------------------------
 clean:
 	rm -rf $(ROOT)/build
+
+help:
+	@echo "make lint       Verilator and slang lint, Verible layout, schedule ROM check"
+	@echo "make format     Verible layout of the RTL and checker files"
+	@echo "make elab       Yosys elaboration checks of both builds"
+	@echo "make test       unit and top-level tests (ARGS passes run_tests.py options)"
+	@echo "make coverage   line, branch and cover-point coverage of the last make test"
+	@echo "make formal     SymbiYosys proofs"
+	@echo "make mutants    deliberate RTL test bugs against their tests"
+	@echo "make soak       reconfiguration soak of both builds"
+	@echo "make accuracy   fixed-point model against floating-point BP"
+	@echo "make synth      ASAP7 synthesis (UNIT=<module> for one unit)"
+	@echo "make pnr        ASAP7 layout (UNIT=<module> for one unit)"
+	@echo "make netlist    netlist of UNIT in Icarus against its RTL (spb_offload_cpl by default)"
+	@echo "make xcheck     netlist started from X, control outputs known after reset"
+	@echo "make clean      remove the build folder"
