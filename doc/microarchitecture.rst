@@ -280,11 +280,13 @@ in arrival order in an ``spb_ram_1r1w`` of 32 words.
 3. Profile Manager
 ==================
 
-Each copy's edge table is one RAM of 384 words of 256 bits, eight entries per word
-(edge e in word e / 8, bits 32.(e mod 8) + 31 to 32.(e mod 8)). Words 344 to 349 hold the
+Each copy's edge table is one RAM of 384 words of 256 bits, eight entries per word (edge
+e in word e / 8, bits 32.(e mod 8) + 31 to 32.(e mod 8)). Words 344 to 349 hold the
 derived column weights (two bits per column, weight minus one, 128 columns per word) and
 words 352 to 359 the hazard masks (four bits per layer, bit d - 1 for distance d, 64
-layers per word). The header and state of each copy are held in registers.
+layers per word). The header and state of each copy are held in registers. The column
+records, pivot marks and column links of the validator are described below and listed in
+Section 4.
 
 The profile manager offers:
 
@@ -301,6 +303,20 @@ Section 2.4 of the interface specification holds by construction. The reference 
 have no saturation check, because the job side holds at most 64 jobs; a bound checker
 asserts that no job is accepted at the largest count. Every commit also sends its slot
 and new generation to the HARQ process tags (Interface Specification, Section 5.3).
+
+One validator serves all slots, in request order. It checks the header and steps the
+field polynomial through its powers, then scans the edge table at one edge per cycle and
+goes on through four further layers, so the masks of the first layers are computed
+against the last ones. Finally it writes the column weight and mask words and walks the
+table backwards to fill in the column links. The per-column state of the scan is held in
+a column record RAM, read in the cycle an edge arrives and written two cycles later. A
+record holds the column's last layer, the four layers before it in which the column has
+an edge, and its weight. The two writes not yet visible to a read are forwarded from
+registers. Before the scan, the records below N and the pivot marks are cleared at one
+address per cycle, alongside the polynomial check, so a GF(64) profile waits about
+N - 63 cycles for the scan. The weight words are read back from the records in column
+order, which takes 768 cycles. The column link walk tells a column already met from the
+link field, which the scan sets to zero at the column's first edge.
 
 4. Memories
 ===========
@@ -327,6 +343,9 @@ Inverse tables         4 frames x 256 words x 8 bits               registers
 Lane queues            2 slots x 8 lanes x 8 words x 143 bits,     registers
                        1R1W
 Column weights         2 slots x 6 words x 256 bits, 1R1W          registers
+Column records         682 columns x 19 bits, 1R1W                 6 x fakeregfile_128x64
+Pivot marks            512 rows x 1 bit, 1R1W                      registers
+Column links           682 columns x 24 bits                       3 x fakeram7_256x32
 Decision queues        8 lanes x 32 messages x 487 bits, 1R1W      8 x 8 x fakeregfile_64x64
 DMA LLR read buffer    128 beats x 129 bits, 1R1W                  3 x fakeregfile_128x64
 DMA HARQ read buffer   64 beats x 129 bits, 1R1W                   3 x fakeregfile_64x64

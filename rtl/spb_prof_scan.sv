@@ -11,12 +11,13 @@ module spb_prof_scan
   input logic rst_n,
 
   // Profile under validation
-  input logic             clear,
-  input logic             run,
-  input logic             gf256,
-  input logic [COL_W-1:0] n,
-  input logic [COL_W-1:0] k,
-  input logic [ROW_W-1:0] mrows,
+  input  logic             clear,
+  input  logic             run,
+  input  logic             gf256,
+  input  logic [COL_W-1:0] n,
+  input  logic [COL_W-1:0] k,
+  input  logic [ROW_W-1:0] mrows,
+  output logic             ready,
 
   // Edge stream, cyclic over the table
   input logic                    edge_valid,
@@ -46,21 +47,18 @@ module spb_prof_scan
   output logic [COL_AW-1:0] first_col,
   output logic [EDGE_W-1:0] first_index,
 
-  // Column weight word
-  input  logic           [    2:0] fill_index,
-  input  logic           [COL_W:0] fill_cols,
-  output spb_etab_word_t           fill_word,
-  output logic                     fill_bad,
-
-  // Columns seen by the link walk
-  input  logic              seen_clear,
-  input  logic              seen_set,
-  input  logic [COL_AW-1:0] seen_col,
-  output logic              seen
+  // Column weight words, in order after fill_start
+  input  logic           fill_start,
+  output logic           fill_valid,
+  output spb_etab_word_t fill_word,
+  output logic           fill_bad
 );
 
   localparam int PIVOT_W = $clog2(M_MAX);
   localparam int MASK_WORD_W = $clog2(MASKS_PER_WORD);
+  localparam int CWT_INDEX_W = $clog2(CWT_PER_WORD);
+  localparam int FILL_COLS = ETAB_CWT_WORDS * CWT_PER_WORD;
+  localparam int FILL_COL_W = $clog2(FILL_COLS);
 
   // Entry bits written by software
   typedef struct packed {
@@ -70,22 +68,97 @@ module spb_prof_scan
     logic [COL_W-1:0]  col;
   } entry_t;
 
+  // Column record: the layer of the last edge, the four layers before that
+  // one in which the column has an edge (bit d for distance d + 1), and the
+  // weight counted in the first pass. Weight zero marks an unseen column.
+  typedef struct packed {
+    logic [EDGE_CNT_W-1:0] layer;
+    logic [DEP_DEPTH-1:0]  marks;
+    logic [CWT_W-1:0]      weight;
+  } record_t;
+
+  localparam int RECORD_W = $bits(record_t);
+
   localparam logic [EDGE_CNT_W-1:0] LAYERS_LIMIT = EDGE_CNT_W'(unsigned'(L_MAX));
 
   // ---------------------------------------------------------------------------
-  // Column state
+  // Column and pivot RAMs
   // ---------------------------------------------------------------------------
-  // Column bitmaps of the current layer and the four layers before it, column
-  // weights, and parity columns already taken as a pivot. The current-layer
-  // bitmap serves the link walk after the scan.
-  logic [N_MAX-1:0]                  layer_cols_q;
-  logic [DEP_DEPTH-1:0][N_MAX-1:0]   history_q;
-  logic [N_MAX-1:0][CWT_W-1:0]       weight_q;
-  logic [M_MAX-1:0]                  pivot_taken_q;
+  logic                  rec_rd_req;
+  logic [COL_AW-1:0]     rec_rd_addr;
+  record_t               rec_rd_data;
+  logic                  rec_wr_req;
+  logic [COL_AW-1:0]     rec_wr_addr;
+  record_t               rec_wr_data;
+  logic                  pivot_rd_req;
+  logic [PIVOT_W-1:0]    pivot_rd_addr;
+  logic                  pivot_rd_data;
+  logic                  pivot_wr_req;
+  logic [PIVOT_W-1:0]    pivot_wr_addr;
+  logic                  pivot_wr_data;
+
+  spb_ram_1r1w #(
+    .DEPTH(N_MAX),
+    .WIDTH(RECORD_W)
+  ) u_record_ram (
+    .clk    (clk),
+    .rd_req (rec_rd_req),
+    .rd_addr(rec_rd_addr),
+    .rd_data(rec_rd_data),
+    .wr_req (rec_wr_req),
+    .wr_addr(rec_wr_addr),
+    .wr_data(rec_wr_data)
+  );
+
+  spb_ram_1r1w #(
+    .DEPTH(M_MAX),
+    .WIDTH(1)
+  ) u_pivot_ram (
+    .clk    (clk),
+    .rd_req (pivot_rd_req),
+    .rd_addr(pivot_rd_addr),
+    .rd_data(pivot_rd_data),
+    .wr_req (pivot_wr_req),
+    .wr_addr(pivot_wr_addr),
+    .wr_data(pivot_wr_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clear sweep
+  // ---------------------------------------------------------------------------
+  // Every column record below N and every pivot mark is zeroed, one address
+  // a cycle, before the edges start.
+  logic              sweep_active_q;
+  logic [COL_AW-1:0] sweep_col_q;
+  logic              sweep_last;
+
+  assign sweep_last = {1'b0, sweep_col_q} >= (COL_AW + 1)'(n) - (COL_AW + 1)'(1'b1)
+                   || sweep_col_q == COL_AW'(unsigned'(N_MAX - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_active_q <= 1'b0;
+    end else if (clear) begin
+      sweep_active_q <= 1'b1;
+    end else if (sweep_last) begin
+      sweep_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      sweep_col_q <= '0;
+    end else if (sweep_active_q) begin
+      sweep_col_q <= sweep_col_q + COL_AW'(1'b1);
+    end
+  end
+
+  assign ready = !sweep_active_q && !clear;
 
   // ---------------------------------------------------------------------------
   // Stage A: entry fields
   // ---------------------------------------------------------------------------
+  // The column record is read in the cycle the edge arrives.
   logic                  a_valid_q;
   entry_t                a_edge_q;
   logic [EDGE_W-1:0]     a_index_q;
@@ -93,6 +166,9 @@ module spb_prof_scan
   logic                  a_col_ok_q;
   logic                  a_parity_q;
   logic [PIVOT_W-1:0]    a_pivot_q;
+  logic [COL_AW-1:0]     edge_col;
+
+  assign edge_col = (edge_in[COL_W-1:0] < COL_W'(unsigned'(N_MAX))) ? edge_in[COL_AW-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,9 +190,8 @@ module spb_prof_scan
   end
 
   // ---------------------------------------------------------------------------
-  // Stage B: column look-up
+  // Stage B: column record
   // ---------------------------------------------------------------------------
-  logic [COL_AW-1:0]     a_col_index;
   logic                  b_valid_q;
   entry_t                b_edge_q;
   logic [EDGE_W-1:0]     b_index_q;
@@ -124,11 +199,7 @@ module spb_prof_scan
   logic                  b_col_ok_q;
   logic                  b_parity_q;
   logic [PIVOT_W-1:0]    b_pivot_q;
-  logic                  b_layer_look_q;
-  logic [DEP_DEPTH-1:0]  b_history_look_q;
-  logic [CWT_W-1:0]      b_weight_look_q;
-
-  assign a_col_index = a_col_ok_q ? a_edge_q.col[COL_AW-1:0] : '0;
+  record_t               b_record_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,76 +211,105 @@ module spb_prof_scan
 
   always_ff @(posedge clk) begin
     if (a_valid_q) begin
-      b_edge_q        <= a_edge_q;
-      b_index_q       <= a_index_q;
-      b_last_q        <= a_last_q;
-      b_col_ok_q      <= a_col_ok_q;
-      b_parity_q      <= a_parity_q;
-      b_pivot_q       <= a_pivot_q;
-      b_layer_look_q  <= layer_cols_q[a_col_index];
-      b_weight_look_q <= weight_q[a_col_index];
-      for (int d = 0; d < DEP_DEPTH; d++) begin
-        b_history_look_q[d] <= history_q[d][a_col_index];
-      end
+      b_edge_q   <= a_edge_q;
+      b_index_q  <= a_index_q;
+      b_last_q   <= a_last_q;
+      b_col_ok_q <= a_col_ok_q;
+      b_parity_q <= a_parity_q;
+      b_pivot_q  <= a_pivot_q;
+      b_record_q <= rec_rd_data;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage C: forwarding
   // ---------------------------------------------------------------------------
-  // The look-up of stage B misses the update made by the edge just before, so
-  // that update is applied here.
+  // The record read two cycles ago misses the writes of the last two cycles,
+  // so those writes are kept and the newer one wins.
   logic                  c_fire;
   logic                  c_first_pass;
   logic [COL_AW-1:0]     c_col;
+  logic                  c_write;
   logic                  layer_end;
-  logic                  prev_valid_q;
-  logic [COL_W-1:0]      prev_col_q;
-  logic                  prev_col_ok_q;
-  logic                  prev_layer_end_q;
-  logic                  prev_first_pass_q;
-  logic                  same_col;
+  logic                  ext_q;
+  logic [EDGE_CNT_W-1:0] global_layer_q;
+  logic                  near_valid_q;
+  logic [COL_AW-1:0]     near_col_q;
+  record_t               near_record_q;
+  logic                  far_valid_q;
+  logic [COL_AW-1:0]     far_col_q;
+  record_t               far_record_q;
+  record_t               record;
+  logic [EDGE_CNT_W-1:0] distance;
+  logic                  seen_any;
   logic                  layer_seen;
   logic [DEP_DEPTH-1:0]  history_seen;
   logic [CWT_W-1:0]      weight_seen;
-  logic                  ext_q;
 
   assign c_fire       = b_valid_q && run;
   assign c_first_pass = !ext_q;
   assign c_col        = b_edge_q.col[COL_AW-1:0];
+  assign c_write      = c_fire && b_col_ok_q;
   assign layer_end    = b_edge_q.layer_last;
 
   always_comb begin
-    same_col = prev_valid_q && prev_col_ok_q && b_col_ok_q && prev_col_q == b_edge_q.col;
-
-    if (prev_valid_q && prev_layer_end_q) begin
-      layer_seen   = 1'b0;
-      history_seen = {b_history_look_q[DEP_DEPTH-2:0], b_layer_look_q || same_col};
+    if (near_valid_q && near_col_q == c_col) begin
+      record = near_record_q;
+    end else if (far_valid_q && far_col_q == c_col) begin
+      record = far_record_q;
     end else begin
-      layer_seen   = b_layer_look_q || same_col;
-      history_seen = b_history_look_q;
+      record = b_record_q;
     end
 
-    weight_seen = b_weight_look_q;
-    if (same_col && prev_first_pass_q && b_weight_look_q != '1) begin
-      weight_seen = b_weight_look_q + CWT_W'(1'b1);
+    seen_any    = record.weight != '0;
+    distance    = global_layer_q - record.layer;
+    weight_seen = record.weight;
+    layer_seen  = seen_any && distance == '0;
+
+    // Layer g - d - 1 holds the column when it is the record's layer or one
+    // of the layers marked before it
+    for (int d = 0; d < DEP_DEPTH; d++) begin
+      history_seen[d] = 1'b0;
+      for (int back = 0; back <= d + 1; back++) begin
+        if (distance == EDGE_CNT_W'(unsigned'(back))) begin
+          history_seen[d] = (back == d + 1) ? 1'b1 : record.marks[d-back];
+        end
+      end
+      history_seen[d] = history_seen[d] && seen_any;
+    end
+  end
+
+  // Record written by the edge, or zero by the clear sweep
+  always_comb begin
+    rec_wr_data = '0;
+    if (!sweep_active_q) begin
+      rec_wr_data.layer  = global_layer_q;
+      rec_wr_data.marks  = history_seen;
+      rec_wr_data.weight = weight_seen;
+      if (c_first_pass && weight_seen != '1) begin
+        rec_wr_data.weight = weight_seen + CWT_W'(1'b1);
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_valid_q <= 1'b0;
+      near_valid_q <= 1'b0;
+      far_valid_q  <= 1'b0;
     end else begin
-      prev_valid_q <= c_fire;
+      near_valid_q <= c_write;
+      far_valid_q  <= near_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (c_fire) begin
-      prev_col_q        <= b_edge_q.col;
-      prev_col_ok_q     <= b_col_ok_q;
-      prev_layer_end_q  <= layer_end;
-      prev_first_pass_q <= c_first_pass;
+    if (c_write) begin
+      near_col_q    <= c_col;
+      near_record_q <= rec_wr_data;
+    end
+    if (near_valid_q) begin
+      far_col_q    <= near_col_q;
+      far_record_q <= near_record_q;
     end
   end
 
@@ -217,7 +317,6 @@ module spb_prof_scan
   // Stage C: table rules
   // ---------------------------------------------------------------------------
   logic [EDGE_CNT_W-1:0] layer_q;
-  logic [EDGE_CNT_W-1:0] global_layer_q;
   logic [EDGE_CNT_W-1:0] layers_q;
   logic [EDGE_CNT_W-1:0] rows_q;
   logic [DEG_W-1:0]      row_len_q;
@@ -325,43 +424,6 @@ module spb_prof_scan
   assign fail_shared     = fail_shared_q;
   assign layers          = layers_q;
 
-  // ---------------------------------------------------------------------------
-  // Stage C: bitmaps and weights
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (clear || seen_clear) begin
-      layer_cols_q <= '0;
-    end else if (seen_set) begin
-      layer_cols_q[seen_col] <= 1'b1;
-    end else if (c_fire) begin
-      if (layer_end) begin
-        layer_cols_q <= '0;
-      end else if (b_col_ok_q) begin
-        layer_cols_q[c_col] <= 1'b1;
-      end
-    end
-
-    if (clear) begin
-      history_q <= '0;
-    end else if (c_fire && layer_end) begin
-      for (int d = DEP_DEPTH - 1; d > 0; d--) begin
-        history_q[d] <= history_q[d-1];
-      end
-      history_q[0] <= layer_cols_q;
-      if (b_col_ok_q) begin
-        history_q[0][c_col] <= 1'b1;
-      end
-    end
-
-    if (clear) begin
-      weight_q <= '0;
-    end else if (c_fire && c_first_pass && b_col_ok_q && weight_seen != '1) begin
-      weight_q[c_col] <= weight_seen + CWT_W'(1'b1);
-    end
-  end
-
-  assign seen = layer_cols_q[seen_col];
-
   assign first_write = c_fire && c_first_pass && b_col_ok_q && weight_seen == '0;
   assign first_col   = c_col;
   assign first_index = b_index_q;
@@ -426,9 +488,10 @@ module spb_prof_scan
   // ---------------------------------------------------------------------------
   // Pivots
   // ---------------------------------------------------------------------------
-  // A row's pivot is its largest parity column. Stage D looks the pivot up
-  // and stage E marks it. The look-up misses a mark only when two rows end in
-  // back-to-back cycles, which takes a row of one edge, and such a table
+  // A row's pivot is its largest parity column. Stage D reads its mark, stage
+  // E registers the mark and sets its own, and stage F judges. A read of the
+  // mark set in the same cycle is dropped and misses it. That takes two rows
+  // ending in back-to-back cycles, so a row of one edge, and such a table
   // already fails ROW_WEIGHT.
   logic                  row_parity_q;
   logic [PIVOT_W-1:0]    row_pivot_q;
@@ -439,7 +502,9 @@ module spb_prof_scan
   logic                  e_valid_q;
   logic                  e_has_q;
   logic [PIVOT_W-1:0]    e_pivot_q;
-  logic                  e_look_q;
+  logic                  f_valid_q;
+  logic                  f_has_q;
+  logic                  f_look_q;
   logic                  fail_pivot_q;
 
   assign row_take = b_col_ok_q && b_parity_q && (!row_parity_q || b_pivot_q > row_pivot_q);
@@ -448,9 +513,11 @@ module spb_prof_scan
     if (!rst_n) begin
       d_valid_q <= 1'b0;
       e_valid_q <= 1'b0;
+      f_valid_q <= 1'b0;
     end else begin
       d_valid_q <= c_fire && c_first_pass && b_edge_q.row_last;
       e_valid_q <= d_valid_q;
+      f_valid_q <= e_valid_q;
     end
   end
 
@@ -473,53 +540,117 @@ module spb_prof_scan
     if (d_valid_q) begin
       e_has_q   <= d_has_q;
       e_pivot_q <= d_pivot_q;
-      e_look_q  <= pivot_taken_q[d_pivot_q];
     end
 
-    if (clear) begin
-      pivot_taken_q <= '0;
-    end else if (e_valid_q && e_has_q) begin
-      pivot_taken_q[e_pivot_q] <= 1'b1;
+    if (e_valid_q) begin
+      f_has_q  <= e_has_q;
+      f_look_q <= pivot_rd_data;
     end
 
     if (clear) begin
       fail_pivot_q <= 1'b0;
-    end else if (e_valid_q && (!e_has_q || e_look_q)) begin
+    end else if (f_valid_q && (!f_has_q || f_look_q)) begin
       fail_pivot_q <= 1'b1;
     end
   end
 
   assign fail_pivot = fail_pivot_q;
 
-
   // ---------------------------------------------------------------------------
   // Column weight words
   // ---------------------------------------------------------------------------
-  // Weight minus one for the columns below N, zero above.
-  logic [CWT_PER_WORD-1:0][CWT_W-1:0] fill_weights;
+  // The records are read in column order. Each word holds weight minus one for
+  // the columns below N and zero above, shifted in from the top.
+  logic                     fill_active_q;
+  logic [FILL_COL_W-1:0]    fill_col_q;
+  logic                     fill_in;
+  logic                     fill_read_valid_q;
+  logic                     fill_read_in_q;
+  logic                     fill_read_end_q;
+  logic                     fill_pack_valid_q;
+  logic                     fill_pack_in_q;
+  logic                     fill_pack_end_q;
+  logic [CWT_W-1:0]         fill_weight_q;
+  spb_etab_word_t           fill_word_q;
+  logic                     fill_valid_q;
+  logic                     fill_bad_q;
 
+  assign fill_in = {1'b0, fill_col_q} < (FILL_COL_W + 1)'(n);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_active_q     <= 1'b0;
+      fill_read_valid_q <= 1'b0;
+      fill_pack_valid_q <= 1'b0;
+      fill_valid_q      <= 1'b0;
+    end else begin
+      if (fill_start) begin
+        fill_active_q <= 1'b1;
+      end else if (fill_col_q == FILL_COL_W'(unsigned'(FILL_COLS - 1))) begin
+        fill_active_q <= 1'b0;
+      end
+      fill_read_valid_q <= fill_active_q;
+      fill_pack_valid_q <= fill_read_valid_q;
+      fill_valid_q      <= fill_pack_valid_q && fill_pack_end_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_start) begin
+      fill_col_q <= '0;
+    end else if (fill_active_q) begin
+      fill_col_q <= fill_col_q + FILL_COL_W'(1'b1);
+    end
+
+    if (fill_active_q) begin
+      fill_read_in_q  <= fill_in;
+      fill_read_end_q <= &fill_col_q[CWT_INDEX_W-1:0];
+    end
+
+    if (fill_read_valid_q) begin
+      fill_pack_in_q  <= fill_read_in_q;
+      fill_pack_end_q <= fill_read_end_q;
+      fill_weight_q   <= fill_read_in_q ? rec_rd_data.weight : '0;
+    end
+
+    if (fill_pack_valid_q) begin
+      fill_word_q <= {fill_pack_in_q ? 2'(fill_weight_q - CWT_W'(1'b1)) : 2'b00, fill_word_q[ETAB_WORD_W-1:2]};
+    end
+
+    if (clear) begin
+      fill_bad_q <= 1'b0;
+    end else if (fill_pack_valid_q && fill_pack_in_q
+                 && (fill_weight_q == '0 || fill_weight_q > CWT_W'(unsigned'(COL_DEG_MAX)))) begin
+      fill_bad_q <= 1'b1;
+    end
+  end
+
+  assign fill_valid = fill_valid_q;
+  assign fill_word  = fill_word_q;
+  assign fill_bad   = fill_bad_q;
+
+  // ---------------------------------------------------------------------------
+  // RAM ports
+  // ---------------------------------------------------------------------------
+  // An edge read of the column written in the same cycle is dropped, since its
+  // data would be undefined and forwarding replaces it anyway.
   always_comb begin
-    fill_weights = '0;
-    for (int w = 0; w < ETAB_CWT_WORDS; w++) begin
-      if (fill_index == 3'(unsigned'(w))) begin
-        for (int j = 0; j < CWT_PER_WORD; j++) begin
-          if (w * CWT_PER_WORD + j < N_MAX) begin
-            fill_weights[j] = weight_q[w*CWT_PER_WORD+j];
-          end
-        end
-      end
+    rec_wr_req  = sweep_active_q || c_write;
+    rec_wr_addr = sweep_active_q ? sweep_col_q : c_col;
+
+    if (fill_active_q) begin
+      rec_rd_req  = fill_in;
+      rec_rd_addr = fill_col_q;
+    end else begin
+      rec_rd_req  = edge_valid && !(c_write && c_col == edge_col);
+      rec_rd_addr = edge_col;
     end
 
-    fill_word = '0;
-    fill_bad  = 1'b0;
-    for (int j = 0; j < CWT_PER_WORD; j++) begin
-      if (fill_cols > (COL_W + 1)'(unsigned'(j))) begin
-        fill_word[2*j+:2] = 2'(fill_weights[j] - CWT_W'(1'b1));
-        if (fill_weights[j] == '0 || fill_weights[j] > CWT_W'(unsigned'(COL_DEG_MAX))) begin
-          fill_bad = 1'b1;
-        end
-      end
-    end
+    pivot_rd_req  = d_valid_q && !(e_valid_q && e_has_q && e_pivot_q == d_pivot_q);
+    pivot_rd_addr = d_pivot_q;
+    pivot_wr_req  = (sweep_active_q && sweep_col_q < COL_AW'(unsigned'(M_MAX))) || (e_valid_q && e_has_q);
+    pivot_wr_addr = sweep_active_q ? PIVOT_W'(sweep_col_q) : e_pivot_q;
+    pivot_wr_data = !sweep_active_q;
   end
 
 endmodule

@@ -49,6 +49,7 @@ module spb_prof_validate
     V_IDLE,
     V_HEADER,
     V_POLY,
+    V_WAIT,
     V_SCAN,
     V_DRAIN,
     V_FILL,
@@ -247,13 +248,11 @@ module spb_prof_validate
   logic [COL_AW-1:0]      first_col;
   logic [EDGE_W-1:0]      first_index;
   logic [FILL_W-1:0]      fill_q;
-  logic [COL_W:0]         fill_cols_q;
+  logic                   fill_valid;
   spb_etab_word_t         fill_word;
   logic                   fill_bad;
-  logic                   seen_clear;
-  logic                   seen_set;
-  logic [COL_AW-1:0]      link_col;
-  logic                   seen;
+  logic                   scan_ready;
+  logic [1:0]             drain_q;
 
   assign scan_write = mask_write;
 
@@ -266,6 +265,7 @@ module spb_prof_validate
     .n              (n_q),
     .k              (k_q),
     .mrows          (mrows_q),
+    .ready          (scan_ready),
     .edge_valid     (edge_fire),
     .edge_in        (word_q[lane_q][EDGE_SW_BITS-1:0]),
     .edge_index     ({word_index_q, lane_q}),
@@ -286,32 +286,31 @@ module spb_prof_validate
     .first_write    (first_write),
     .first_col      (first_col),
     .first_index    (first_index),
-    .fill_index     (fill_q[2:0]),
-    .fill_cols      (fill_cols_q),
+    .fill_start     (state_q == V_DRAIN && drain_q == 2'd3),
+    .fill_valid     (fill_valid),
     .fill_word      (fill_word),
-    .fill_bad       (fill_bad),
-    .seen_clear     (seen_clear),
-    .seen_set       (seen_set),
-    .seen_col       (link_col),
-    .seen           (seen)
+    .fill_bad       (fill_bad)
   );
 
   // ---------------------------------------------------------------------------
   // Column weight and mask words
   // ---------------------------------------------------------------------------
-  // Mask words above the last layer are written as zero.
+  // Weight words are written as the scan delivers them. Mask words above the
+  // last layer are written as zero.
   logic                   fill_is_mask;
   logic [2:0]             fill_mask_index;
   logic [3:0]             mask_words_used;
   logic                   fill_write;
+  logic                   fill_step;
   logic                   fail_col_weight_q;
 
   always_comb begin
     fill_is_mask    = fill_q >= FILL_W'(unsigned'(ETAB_CWT_WORDS));
     fill_mask_index = 3'(fill_q - FILL_W'(unsigned'(ETAB_CWT_WORDS)));
     mask_words_used = 4'((layers + EDGE_CNT_W'(unsigned'(MASKS_PER_WORD - 1))) >> MASK_WORD_W);
-    fill_write      = !fill_is_mask || layers > LAYERS_LIMIT
-                   || {1'b0, fill_mask_index} >= mask_words_used;
+    fill_write      = fill_is_mask ? layers > LAYERS_LIMIT || {1'b0, fill_mask_index} >= mask_words_used
+                                   : fill_valid;
+    fill_step       = fill_is_mask || fill_valid;
   end
 
   always_ff @(posedge clk) begin
@@ -319,12 +318,9 @@ module spb_prof_validate
       fail_col_weight_q <= 1'b0;
     end
     if (state_q == V_DRAIN) begin
-      fill_q      <= '0;
-      fill_cols_q <= {1'b0, n_q};
-    end else if (state_q == V_FILL) begin
-      fill_q      <= fill_q + FILL_W'(1'b1);
-      fill_cols_q <= (fill_cols_q > (COL_W + 1)'(unsigned'(CWT_PER_WORD)))
-                   ? fill_cols_q - (COL_W + 1)'(unsigned'(CWT_PER_WORD)) : '0;
+      fill_q <= '0;
+    end else if (state_q == V_FILL && fill_step) begin
+      fill_q <= fill_q + FILL_W'(1'b1);
       if (!fill_is_mask && fill_bad) begin
         fail_col_weight_q <= 1'b1;
       end
@@ -336,7 +332,8 @@ module spb_prof_validate
   // ---------------------------------------------------------------------------
   // The table is walked backwards. The link of an edge is the edge of its
   // column met last in this walk, or the column's first edge, stored by the
-  // scan, when none has been met yet.
+  // scan, when none has been met yet. The scan stores edge 0 as the next
+  // link, and edge 0 is the walk's last, so a next link of 0 means none met.
   logic                   col_ram_req;
   logic                   col_ram_we;
   logic [COL_AW-1:0]      col_ram_addr;
@@ -347,13 +344,14 @@ module spb_prof_validate
   logic [EDGE_W-1:0]      link_first;
   logic [EDGE_W-1:0]      link_next;
   logic [EDGE_W-1:0]      link_value;
+  logic [COL_AW-1:0]      link_col;
+  logic                   seen;
 
   assign link_col   = word_q[link_lane_q][COL_AW-1:0];
   assign link_first = col_ram_rdata[2*EDGE_W-1:EDGE_W];
   assign link_next  = col_ram_rdata[EDGE_W-1:0];
+  assign seen       = link_next != '0;
   assign link_value = seen ? link_next : link_first;
-  assign seen_clear = state_q == V_FIX_WRITE;
-  assign seen_set   = state_q == V_LINK_UPDATE;
 
   always_comb begin
     col_ram_req   = 1'b0;
@@ -464,7 +462,7 @@ module spb_prof_validate
         ram_we   = 1'b1;
         ram_addr = link_word_q;
       end
-      V_IDLE, V_HEADER, V_POLY, V_LINK_LOAD, V_LINK_COL, V_LINK_UPDATE, V_DONE: begin
+      V_IDLE, V_HEADER, V_POLY, V_WAIT, V_LINK_LOAD, V_LINK_COL, V_LINK_UPDATE, V_DONE: begin
       end
       default: begin
       end
@@ -475,8 +473,7 @@ module spb_prof_validate
   // Sequence
   // ---------------------------------------------------------------------------
   // The scan pipeline and its last mask write drain for four cycles.
-  logic [1:0] drain_q;
-  logic       table_fail;
+  logic table_fail;
 
   assign table_fail = fail_col || fail_coef || fail_row_weight || fail_row_count
                    || fail_layer || fail_shared || fail_col_weight_q
@@ -495,7 +492,12 @@ module spb_prof_validate
       end
       V_POLY: begin
         if (poly_last) begin
-          state_d = header_fail ? V_DONE : V_SCAN;
+          state_d = header_fail ? V_DONE : V_WAIT;
+        end
+      end
+      V_WAIT: begin
+        if (scan_ready) begin
+          state_d = V_SCAN;
         end
       end
       V_SCAN: begin
@@ -509,7 +511,7 @@ module spb_prof_validate
         end
       end
       V_FILL: begin
-        if (fill_q == FILL_W'(unsigned'(FILL_WORDS - 1))) begin
+        if (fill_q == FILL_W'(unsigned'(FILL_WORDS - 1)) && fill_step) begin
           state_d = V_FIX_READ;
         end
       end

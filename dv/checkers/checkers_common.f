@@ -9,6 +9,8 @@ dv/checkers/spb_profile_mgr_mon.sv
 dv/checkers/spb_profile_mgr_mon_bind.sv
 dv/checkers/spb_prof_validate_checker.sv
 dv/checkers/spb_prof_validate_bind.sv
+dv/checkers/spb_prof_scan_checker.sv
+dv/checkers/spb_prof_scan_bind.sv
 dv/checkers/spb_harq_ctl_checker.sv
 dv/checkers/spb_harq_ctl_bind.sv
 dv/checkers/spb_rate_rec_checker.sv
