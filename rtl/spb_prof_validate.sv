@@ -170,8 +170,8 @@ module spb_prof_validate
   // ---------------------------------------------------------------------------
   // Edge word reader
   // ---------------------------------------------------------------------------
-  // Words are read in order and wrap to word 0 after the last edge word. The
-  // RAM read register serves as the second buffer.
+  // Words are read in order and wrap to word 0 after the last edge word. A
+  // word read ahead is registered in the cycle it arrives and waits there.
   logic                   scan_run_q;
   logic                   scan_stop;
   logic                   scan_write;
@@ -179,6 +179,8 @@ module spb_prof_validate
   logic [ETAB_AW-1:0]     read_word_q;
   logic                   next_valid_q;
   logic [ETAB_AW-1:0]     next_word_q;
+  logic                   read_pending_q;
+  spb_etab_word_t         next_data_q;
   etab_entries_t          word_q;
   logic                   word_valid_q;
   logic [ETAB_AW-1:0]     word_index_q;
@@ -201,10 +203,13 @@ module spb_prof_validate
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_run_q   <= 1'b0;
-      next_valid_q <= 1'b0;
-      word_valid_q <= 1'b0;
+      scan_run_q     <= 1'b0;
+      next_valid_q   <= 1'b0;
+      word_valid_q   <= 1'b0;
+      read_pending_q <= 1'b0;
     end else begin
+      read_pending_q <= read_issue;
+
       if (state_q == V_POLY && poly_last) begin
         scan_run_q <= !header_fail;
       end else if (scan_stop) begin
@@ -392,8 +397,12 @@ module spb_prof_validate
       next_word_q <= read_word_q;
     end
 
+    if (read_pending_q) begin
+      next_data_q <= ram_rdata;
+    end
+
     if (word_load) begin
-      word_q       <= etab_entries_t'(ram_rdata);
+      word_q       <= etab_entries_t'(read_pending_q ? ram_rdata : next_data_q);
       word_index_q <= next_word_q;
       lane_q       <= '0;
     end else if (edge_fire) begin
