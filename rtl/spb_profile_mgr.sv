@@ -452,20 +452,22 @@ module spb_profile_mgr
   spb_etab_word_t           val_ram_wdata;
   spb_etab_word_t           val_ram_rdata;
 
+  // The copy under validation is the shadow of its slot, so its header is
+  // taken from the slot view.
   spb_prof_validate u_validate (
     .clk           (clk),
     .rst_n         (rst_n),
     .start         (val_start),
-    .hdr_m         (copy_hdr_q[val_copy_q].m),
-    .hdr_poly      (copy_hdr_q[val_copy_q].poly),
-    .hdr_n         (copy_hdr_q[val_copy_q].n),
-    .hdr_mrows     (copy_hdr_q[val_copy_q].mrows),
-    .hdr_nm        (copy_hdr_q[val_copy_q].nm),
-    .hdr_budget    (copy_hdr_q[val_copy_q].budget),
-    .hdr_iter_limit(copy_hdr_q[val_copy_q].iter_limit),
-    .hdr_punct     (copy_hdr_q[val_copy_q].punct),
-    .hdr_edges     (copy_hdr_q[val_copy_q].edges),
-    .hdr_encodable (copy_hdr_q[val_copy_q].encodable),
+    .hdr_m         (view_hdr[val_slot_q].m),
+    .hdr_poly      (view_hdr[val_slot_q].poly),
+    .hdr_n         (view_hdr[val_slot_q].n),
+    .hdr_mrows     (view_hdr[val_slot_q].mrows),
+    .hdr_nm        (view_hdr[val_slot_q].nm),
+    .hdr_budget    (view_hdr[val_slot_q].budget),
+    .hdr_iter_limit(view_hdr[val_slot_q].iter_limit),
+    .hdr_punct     (view_hdr[val_slot_q].punct),
+    .hdr_edges     (view_hdr[val_slot_q].edges),
+    .hdr_encodable (view_hdr[val_slot_q].encodable),
     .done          (val_done),
     .done_cause    (val_cause),
     .done_derived  (val_derived),
