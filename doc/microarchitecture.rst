@@ -335,7 +335,7 @@ where the banks are accessed in the same cycle.
 Memory                 Organization                                Macros
 =====================  ==========================================  ===========================
 Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7_256x256
-Profile edge tables    16 copies x 384 words x 256 bits            16 x (256x256 + 2 x 64x256)
+Profile edge tables    16 copies x 384 words x 256 bits            16 x 2 x fakeram7_256x256
 Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
 Decision hold          8 lanes x 256 words x 18 bits, 1R1W         16 x fakeregfile_128x64
 Decision buffers       4 frames x 8 banks x 128 words x 8 bits     registers
