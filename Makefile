@@ -125,6 +125,15 @@ $(BUILD_DIR)/top/%/model: FORCE
 	  -f rtl/spb_$*.f -f dv/checkers/checkers_$*.f $(wildcard dv/harness/*.cpp dv/model/*.cpp),\
 	  $(@D),spb_$*,$(TOP_JOBS),$(TOP_OPT))
 
+# The tops against the RAM macro simulation models, without coverage
+$(BUILD_DIR)/topm/%/model: FORCE
+	@mkdir -p $(@D)
+	cd $(ROOT) && $(call hier_build,\
+	  $(SIM_FLAGS) --top-module spb_$* -Mdir $(@D) -CFLAGS -I$(ROOT)/dv/harness -CFLAGS -I$(ROOT)/sw \
+	  -CFLAGS -DSPB_BUILD_$(shell echo $* | tr a-z A-Z) $(MACRO_FLAGS) dv/harness/hier.vlt \
+	  -f rtl/spb_$*.f -f dv/checkers/checkers_$*.f $(wildcard dv/harness/*.cpp dv/model/*.cpp),\
+	  $(@D),spb_$*,$(TOP_JOBS),$(TOP_OPT))
+
 mutants:
 	cd $(ROOT) && $(PYTHON) dv/scripts/mutants.py run $(ARGS)
 

@@ -3,11 +3,13 @@
 // =============================================================================
 
 // Behavioural model of a RAM with one read port and one write port on one
-// clock, without write mask. Read data is registered, appears one cycle after
-// the read request and is held until the next read. A read of the address that
-// is written in the same cycle returns the old contents here but is undefined
-// in the macros, so callers must never depend on it. Arrays above 4,096 bits
-// map to the ASAP7 fakeregfile macros when SPB_SYNTH_MACROS is defined.
+// clock, without write mask. Read data is registered and appears one cycle
+// after the read request. The register arrays hold it until the next read but
+// the macros do not, so callers register it in that cycle. A read of the
+// address that is written in the same cycle returns the old contents here but
+// is undefined in the macros, so callers must never depend on it. Arrays above
+// 4,096 bits map to the ASAP7 fakeregfile macros when SPB_SYNTH_MACROS is
+// defined.
 module spb_ram_1r1w #(
   parameter int DEPTH = 64,
   parameter int WIDTH = 64,
