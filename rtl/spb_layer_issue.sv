@@ -280,7 +280,7 @@ module spb_layer_issue
   always_comb begin
     p1_out                = '0;
     p1_out.tag.frame      = frame_q;
-    p1_out.tag.layer      = p1_edge_q.layer;
+    p1_out.tag.layer      = p1_edge_q.layer[LAYER_IDX_W-1:0];
     p1_out.tag.iter       = p1_edge_q.iter;
     p1_out.tag.lane       = p1_edge_q.lane;
     p1_out.tag.pos        = p1_edge_q.pos;

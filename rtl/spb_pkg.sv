@@ -42,6 +42,7 @@ package spb_pkg;
   localparam int COL_W = 10;
   localparam int ROW_W = 10;  // row count 0..M_MAX
   localparam int LAYER_W = 10;  // layer count 0..L_MAX
+  localparam int LAYER_IDX_W = 9;  // layer index 0..L_MAX-1
   localparam int EDGE_W = 12;
   localparam int EDGE_CNT_W = 12;
   localparam int NM_W = 6;
@@ -198,14 +199,14 @@ package spb_pkg;
     logic [COST_W-1:0]     offset;
   } spb_engine_cfg_t;
 
-  // Frames in the core: staging, two decoding, output
-  localparam int NUM_FRAMES = 4;
-  localparam int FRAME_W = 2;
+  // Frames in the core: staging, two decoding, finished and waiting for output
+  localparam int NUM_FRAMES = 8;
+  localparam int FRAME_W = 3;
 
   // Position of one edge in the layer pipeline
   typedef struct packed {
     logic [FRAME_W-1:0]    frame;
-    logic [LAYER_W-1:0]    layer;
+    logic [LAYER_IDX_W-1:0] layer;
     logic [ITER_W-1:0]     iter;
     logic [2:0]            lane;        // row within the layer
     logic [DEG_W-1:0]      pos;         // edge position within the row

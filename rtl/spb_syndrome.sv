@@ -65,7 +65,7 @@ module spb_syndrome
       edge_gf256_q1     <= in_gf256;
       edge_poly_q1      <= in_poly;
       edge_row_q1.frame <= in_tag.frame;
-      edge_row_q1.layer <= in_tag.layer;
+      edge_row_q1.layer <= LAYER_W'(in_tag.layer);
       edge_row_q1.iter  <= in_tag.iter;
       edge_row_q1.lane  <= in_tag.lane;
     end

@@ -21,7 +21,7 @@ void CnArrayProbe::sample(int valid, int fire, int frames, int first, uint64_t c
 
   for (int lane = 0; lane < 8; ++lane) {
     if (!(fire >> lane & 1)) continue;
-    const int frame = frames >> (2 * lane) & 3;
+    const int frame = frames >> (kFrameBits * lane) & (kFrames - 1);
     const bool first_layer = first >> lane & 1;
     int& job = job_of_frame_[frame];
 

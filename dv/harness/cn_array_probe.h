@@ -40,9 +40,13 @@ class CnArrayProbe {
 
   std::vector<uint8_t> busy_;
   std::vector<CnArrayJob> jobs_;
-  int job_of_frame_[4] = {-1, -1, -1, -1};
-  bool later_layer_[4] = {};
-  uint64_t last_[4] = {};
+  // Frame identifiers of the core and the bits of each in a lane's field
+  static constexpr int kFrames = 8;
+  static constexpr int kFrameBits = 3;
+
+  int job_of_frame_[kFrames] = {-1, -1, -1, -1, -1, -1, -1, -1};
+  bool later_layer_[kFrames] = {};
+  uint64_t last_[kFrames] = {};
 };
 
 }  // namespace tb

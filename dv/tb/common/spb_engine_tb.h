@@ -44,7 +44,9 @@ constexpr int kTagPosLsb     = 39;
 constexpr int kTagLaneLsb    = 43;
 constexpr int kTagIterLsb    = 46;
 constexpr int kTagLayerLsb   = 52;
-constexpr int kTagFrameLsb   = 62;
+constexpr int kTagFrameLsb   = 61;
+constexpr int kTagLayerBits  = 9;
+constexpr int kTagFrameBits  = 3;
 
 using Rng = std::mt19937_64;
 

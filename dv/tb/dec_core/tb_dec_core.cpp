@@ -213,7 +213,7 @@ struct Job {
 // Per-edge comparison with the model trace, frame identifiers in staging order
 struct EdgeCheck {
   std::vector<Job*> staged;
-  Job* frame_job[4] = {};
+  Job* frame_job[8] = {};
   int mismatches = 0;
   bool enabled = false;
 };

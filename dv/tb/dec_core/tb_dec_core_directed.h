@@ -30,7 +30,7 @@ struct RetireEvent {
 
 struct Probes {
   bool keep_edges = false;
-  int frame_job[4] = {-1, -1, -1, -1};
+  int frame_job[8] = {-1, -1, -1, -1, -1, -1, -1, -1};
   std::vector<uint64_t> accept;
   std::vector<uint64_t> stage_start;
   std::vector<uint64_t> stage_done;
@@ -60,7 +60,7 @@ void probe_cn(int valid, int fire, int frames) {
   p.busy[size_t(g_cycle)] = valid != 0;
   for (int l = 0; l < 8; ++l) {
     if (!((fire >> l) & 1)) continue;
-    const int job = p.frame_job[(frames >> (2 * l)) & 3];
+    const int job = p.frame_job[(frames >> (3 * l)) & 7];
     if (probe_get(p.first_edge, job) == kNever) probe_set(p.first_edge, job, g_cycle);
     probe_set(p.last_edge, job, g_cycle);
   }

@@ -12,7 +12,7 @@ namespace {
 std::string test_name = "sym_former";
 tb::Rng rng;
 
-constexpr int kFrameIds = 4;
+constexpr int kFrameIds = 8;
 constexpr int kLlrsPerBeat = 8;
 
 enum Style { RANDOM, ERASED, PART_ERASED, SATURATED, TIES, CHANNEL, STYLES };
@@ -278,7 +278,7 @@ class Run {
   std::vector<Frame> completed_;
   std::deque<Beat> beats_;
   bool beat_offered_ = false;
-  bool id_open_[kFrameIds] = {false, false, false, false};
+  bool id_open_[kFrameIds] = {};
   long messages_ = 0;
 };
 

@@ -57,8 +57,8 @@ Row random_row(const Options& options) {
   const bool solve = tb::chance(rng, 50);
 
   uint64_t row_bits = 0;
-  row_bits |= (rng() & 0x3) << tb::kTagFrameLsb;
-  row_bits |= (rng() & 0x3FF) << tb::kTagLayerLsb;
+  row_bits |= (rng() & ((1u << tb::kTagFrameBits) - 1)) << tb::kTagFrameLsb;
+  row_bits |= (rng() & ((1u << tb::kTagLayerBits) - 1)) << tb::kTagLayerLsb;
   row_bits |= (rng() & 0x3F) << tb::kTagIterLsb;
   row_bits |= (rng() & 0x7) << tb::kTagLaneLsb;
 
@@ -122,8 +122,8 @@ Stats run(tb::Bench<Vtb_syndrome>& bench, const std::vector<Row>& rows, const Op
 
     if (out_fire) {
       const Row& row = rows[stats.checked];
-      const bool fields_ok = bench->out_frame == tb::field(row.tag, tb::kTagFrameLsb, 2)
-                          && bench->out_layer == tb::field(row.tag, tb::kTagLayerLsb, 10)
+      const bool fields_ok = bench->out_frame == tb::field(row.tag, tb::kTagFrameLsb, tb::kTagFrameBits)
+                          && bench->out_layer == tb::field(row.tag, tb::kTagLayerLsb, tb::kTagLayerBits)
                           && bench->out_iter == tb::field(row.tag, tb::kTagIterLsb, 6)
                           && bench->out_lane == tb::field(row.tag, tb::kTagLaneLsb, 3);
       if (bench->out_satisfied != row.satisfied || !fields_ok) {
