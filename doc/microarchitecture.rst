@@ -48,29 +48,26 @@ No    Modules                                     Builds       Function
 2.1 Frames
 ----------
 
-Up to four frames are in the core at once, each with a frame identifier (0 to 3): one
-staging in the former, two decoding, and one whose output is being read. A frame holds
-the job record, the header of its profile copy, its message pages and its decision
-buffer.
+Up to eight frames are in the core at once, each with a frame identifier (0 to 7): one
+staging in the former, two decoding, and the others finished and waiting for their
+results to leave. A frame holds the job record, the header of its profile copy, its
+message pages and its decision buffer.
 
 A frame keeps its identifier from the acceptance of its job until its result and
-information bits have left the output stage, and it keeps its pages for the same time.
-Results leave in job order, so a frame that finishes behind a longer frame keeps its
-identifier while it waits. Behind one long frame (a GF(256) frame of N = 512 running ten
-iterations, for example), three finished test-code frames hold every other identifier.
-The next job is then accepted and staged only after the long frame's output, and the
-check node array idles for the staging time of that job at the code change, about 1,500
-cycles for a test-code frame followed by a GF(256) frame. Two frames whose pages add up
-to more than 32 cannot overlap either, so the second one stages only after the first
-one's output has left.
+information bits have left the output stage. Results leave in job order, so a frame
+that finishes behind a longer frame keeps its identifier while it waits. Its pages go
+back as soon as it finishes decoding, because the output stage reads the decision
+buffer and no message of a finished frame is read again. Behind one long frame (a
+GF(256) frame of N = 512 running ten iterations, for example), the next jobs therefore
+stage and decode while up to five finished frames wait for their outputs.
 
 The message memory has 8 banks of 1,024 words of 256 bits, 8,192 words in all, in 32
 pages of 256 words. Word address bits 2:0 select the bank. A frame needs (N + E).w words,
-with w = 1 for n_m up to 16 and w = 2 above, rounded up to whole pages. Pages are handed
-out in job order from a cyclic pointer and freed in job order, so a frame's pages are
-consecutive modulo 32. Its channel message of column v starts at word v.w and the C2V
-message of edge e at word (N + e).w, both relative to the frame's first page. Word 0 of
-a message holds entries 0 to 15 and the compensation value, word 1 entries 16 to 31.
+with w = 1 for n_m up to 16 and w = 2 above, rounded up to whole pages. A frame is
+placed on a run of consecutive free pages (modulo 32). Its channel message of column v
+starts at word v.w and the C2V message of edge e at word (N + e).w, both relative to the
+frame's first page. Word 0 of a message holds entries 0 to 15 and the compensation
+value, word 1 entries 16 to 31.
 
 ================  =============  =======================================
 Bits of a word    Word 0         Word 1
@@ -85,15 +82,24 @@ Entry k of word 0 occupies bits 15.k + 14 to 15.k, symbol in the upper 8 bits.
 The largest frame, GF(64) with N = 682, E = 2,728 and n_m = 32, takes 27 pages. The test
 code takes 3 pages, so many of its frames fit.
 
+The page allocator (``spb_page_alloc``) serves the frame at the head of the staging
+order. It tests one start page per cycle against the map, beginning behind the last run
+it handed out, and holds the first start that fits until the frame stages. Frames that
+end in job order therefore get their pages cyclically. A frame returns its pages when
+it finishes decoding or is aborted before it decodes, one frame per cycle and in any
+order. A frame waits to stage while no run of free pages is long enough. Two frames
+whose pages add up to more than 32 never hold pages at the same time, and free pages
+split into short runs hold back a large frame until a neighbouring frame ends.
+
 2.2 Staging
 -----------
 
-When a job reaches the core, the scheduler allocates its pages (waiting while too few
-are free) and a frame identifier, and starts the former. The former builds the log and
-antilog tables of the frame's polynomial in q - 1 cycles while it already takes the
-combined LLR stream, then sends the frame's inverse table as (a, inverse) pairs in
-ascending order of a. It turns the LLR stream into channel messages at eight symbols
-in parallel, one symbol per lane every n_m + 1 cycles. A shared front end computes the
+When a job reaches the core, the scheduler allocates a frame identifier and its pages
+(waiting while no run of free pages is long enough), and starts the former. The former
+builds the log and antilog tables of the frame's polynomial in q - 1 cycles while it
+already takes the combined LLR stream, then sends the frame's inverse table as
+(a, inverse) pairs in ascending order of a. It turns the LLR stream into channel
+messages at eight symbols in parallel, one symbol per lane every n_m + 1 cycles. A shared front end computes the
 hard bits, the half costs and the sorted half lists of one half symbol per cycle, so
 it delivers a symbol every two cycles, which is about the rate at which the lanes take
 them at n_m = 16. Each lane runs the pop-push sorter. It writes each channel message to
@@ -322,8 +328,8 @@ Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7
 Profile edge tables    16 copies x 384 words x 256 bits            16 x (256x256 + 2 x 64x256)
 Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
 Decision hold          8 lanes x 256 words x 18 bits, 1R1W         16 x fakeregfile_128x64
-Decision buffers       4 frames x 8 banks x 128 words x 8 bits     registers
-Inverse tables         4 frames x 256 words x 8 bits               registers
+Decision buffers       8 frames x 8 banks x 128 words x 8 bits     registers
+Inverse tables         8 frames x 256 words x 8 bits               registers
 Lane queues            2 slots x 8 lanes x 8 words x 143 bits,     registers
                        1R1W
 Column weights         2 slots x 6 words x 256 bits, 1R1W          registers

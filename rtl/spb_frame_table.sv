@@ -105,6 +105,7 @@ module spb_frame_table
   spb_cause_e      [NUM_FRAMES-1:0]                 llr_cause_q;
   logic            [NUM_FRAMES-1:0]                 aborted_q;
   logic            [NUM_FRAMES-1:0]                 rel_pend_q;
+  logic            [NUM_FRAMES-1:0]                 page_pend_q;
 
   // ---------------------------------------------------------------------------
   // Job order
@@ -137,7 +138,9 @@ module spb_frame_table
   logic                   stage_fire;
   logic                   alloc_ready;
   logic [MSG_PAGE_W-1:0]  alloc_base;
+  logic [NUM_FRAMES-1:0]  page_pick;
   logic                   page_free_valid;
+  logic [MSG_PAGE_W-1:0]  page_free_base;
   logic [PAGE_CNT_W-1:0]  page_free_count;
   logic                   stage_queue_ready;
   logic                   input_queue_ready;
@@ -241,11 +244,13 @@ module spb_frame_table
   spb_page_alloc u_pages (
     .clk        (clk),
     .rst_n      (rst_n),
-    .alloc_valid(stage_fire),
-    .alloc_ready(alloc_ready),
-    .alloc_pages(pages_q[stage_head]),
-    .alloc_base (alloc_base),
+    .req_valid  (stage_head_valid),
+    .req_pages  (pages_q[stage_head]),
+    .grant_valid(alloc_ready),
+    .grant_base (alloc_base),
+    .grant_take (stage_fire),
     .free_valid (page_free_valid),
+    .free_base  (page_free_base),
     .free_pages (page_free_count)
   );
 
@@ -378,17 +383,32 @@ module spb_frame_table
 
   assign job_words = ((MSG_AW + 1)'(job_hdr.n) + (MSG_AW + 1)'(job_hdr.edges)) << (job_hdr.nm > NM_NARROW);
 
-  assign page_free_valid = out_free && head_frame_job;
-  assign page_free_count = pages_q[head_frame];
+  // Pages go back when a frame ends, one frame per cycle. No message of a
+  // finished frame is read again, because the output reads the decision buffer.
+  always_comb begin
+    page_pick       = page_pend_q & (~page_pend_q + 1'b1);
+    page_free_base  = '0;
+    page_free_count = '0;
+    for (int f = 0; f < NUM_FRAMES; f++) begin
+      if (page_pick[f]) begin
+        page_free_base  = info_q[f].chan_base[MSG_AW-1:PAGE_SHIFT];
+        page_free_count = pages_q[f];
+      end
+    end
+  end
+
+  assign page_free_valid = (page_pend_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < NUM_FRAMES; f++) begin
         state_q[f] <= FR_FREE;
       end
-      aborted_q  <= '0;
-      rel_pend_q <= '0;
+      aborted_q   <= '0;
+      rel_pend_q  <= '0;
+      page_pend_q <= '0;
     end else begin
+      page_pend_q <= page_pend_q & ~page_pick;
       if (job_fire && job_frame) begin
         state_q[free_frame]   <= FR_WAIT;
         aborted_q[free_frame] <= job_aborted;
@@ -398,28 +418,32 @@ module spb_frame_table
       end
       if (done_fire) begin
         if (done_abort || done_bad_poly) begin
-          state_q[done_frame]    <= FR_DONE;
-          rel_pend_q[done_frame] <= 1'b1;
+          state_q[done_frame]     <= FR_DONE;
+          rel_pend_q[done_frame]  <= 1'b1;
+          page_pend_q[done_frame] <= 1'b1;
         end else begin
           state_q[done_frame] <= FR_READY;
         end
       end
       if (assign_fire) begin
         if (aborted_q[ready_frame]) begin
-          state_q[ready_frame]    <= FR_DONE;
-          rel_pend_q[ready_frame] <= 1'b1;
+          state_q[ready_frame]     <= FR_DONE;
+          rel_pend_q[ready_frame]  <= 1'b1;
+          page_pend_q[ready_frame] <= 1'b1;
         end else begin
           state_q[ready_frame] <= FR_DECODE;
         end
       end
       for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
         if (slot_done[s]) begin
-          state_q[slot_frame_q[s]]    <= FR_DONE;
-          rel_pend_q[slot_frame_q[s]] <= 1'b1;
+          state_q[slot_frame_q[s]]     <= FR_DONE;
+          rel_pend_q[slot_frame_q[s]]  <= 1'b1;
+          page_pend_q[slot_frame_q[s]] <= 1'b1;
         end
         if (slot_done_old[s]) begin
-          state_q[slot_old_frame_q[s]]    <= FR_DONE;
-          rel_pend_q[slot_old_frame_q[s]] <= 1'b1;
+          state_q[slot_old_frame_q[s]]     <= FR_DONE;
+          rel_pend_q[slot_old_frame_q[s]]  <= 1'b1;
+          page_pend_q[slot_old_frame_q[s]] <= 1'b1;
         end
       end
       if (frame_rel) begin
@@ -429,7 +453,7 @@ module spb_frame_table
           end
         end
       end
-      if (page_free_valid) begin
+      if (out_free && head_frame_job) begin
         state_q[head_frame] <= FR_FREE;
       end
 
@@ -540,7 +564,8 @@ module spb_frame_table
 
   assign out_valid     = (ord_count_q != '0) && !head_started_q
                       && (!head_frame_job
-                          || (state_q[head_frame] == FR_DONE && !rel_pend_q[head_frame]));
+                          || (state_q[head_frame] == FR_DONE && !rel_pend_q[head_frame]
+                              && !page_pend_q[head_frame]));
   assign out_job       = head_job;
   assign out_has_frame = head_frame_job;
   assign out_frame     = head_frame;
