@@ -49,7 +49,7 @@ The findings and their status are listed below.
    * - R6
      - Fixed 2,048-word regions reject in-spec profiles such as GF(256) N = 512 at n_m = 32.
      - high
-     - Message memory of 32 pages of 256 words; frames take consecutive pages in job order.
+     - Message memory of 32 pages of 256 words; a frame takes a run of consecutive free pages and returns it when it finishes decoding.
      - dec_core_r6; e2e_large_frames_inline and e2e_large_frames_offload.
    * - R7
      - A one-hypothesis-per-cycle former stages a test frame in 16,384 cycles and idles the array at a code change.
@@ -89,8 +89,8 @@ The findings and their status are listed below.
    * - R14
      - Two frames that each need two of three regions cannot overlap, so staging the second idles the array for over 2,000 cycles at a code change.
      - high
-     - 32 pages of 256 words allocated in job order, so the stated pair (16 and 12 pages) stages during the first frame.
-     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,310 cycles to stage. dec_core_code_switch measures at most 24 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random and idle 265 and 16,750 cycles at a change between frames that fit together, for the reason given in Section 2.
+     - 32 pages of 256 words from a free-page map, so the stated pair (16 and 12 pages) stages during the first frame.
+     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,608 cycles to stage. dec_core_code_switch measures at most 42 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random and idle 94 and 12,330 cycles at a change between frames that fit together, for the reasons given in Section 2.
    * - R15
      - Full-length GF(64) codes of column weight 4 need 2,728 edges, 341 table words and 6,820 message words.
      - high
@@ -122,18 +122,17 @@ The findings and their status are listed below.
 
 A frame pair whose pages add up to more than 32 still cannot overlap. The largest frame
 (27 pages) followed by a GF(256) frame of N = 512, column weight 4 and n_m = 32 (20 pages)
-is such a pair, and the second frame stages only after the first frame's output has been
-read. Staging the next frame's channel messages separately from its C2V area would close
-this, and is not designed yet.
+is such a pair, and the second frame stages only after the first frame has finished
+decoding. Staging the next frame's channel messages separately from its C2V area would
+close this, and is not designed yet.
 
-The core holds four frames, and a finished frame keeps its frame until its result
-leaves in job order. Behind a long GF(256) frame, a later job can therefore wait to
-stage until that frame's output has left, and the check node array then idles at that
-code change. code_switch_behind_gf256_offload measures 787 idle cycles and
-code_switch_behind_gf256_inline 541 against the limit of 64, and dec_core_code_switch_long
-(a GF(256) frame of N = 512, four test-code frames and a second GF(256) frame) about
-1,500, so all three are listed as known failures. Releasing a frame when its output
-starts does not help, because the finished frames wait behind the long frame's output
-and the next frame's staging writes the same decision buffer. The fix needs more frame
-identifiers, which widens the frame field of the 64-bit edge tag, or a result store
-between the frame table and the output stage.
+The core holds eight frames, and a frame returns its pages when it finishes decoding, so
+finished frames that wait for their outputs behind a long GF(256) frame no longer hold
+back the next job (dec_core_code_switch_long measures 5 idle cycles). A job still waits
+for pages when the frames decoding and staged before it fill the message memory, even
+though it fits beside the frame it follows. In code_switch_random_offload a 6-page frame
+behind frames of 8, 6 and 16 pages gets its pages only when the 8-page frame ends, and
+the array idles 94 cycles at that change. In code_switch_random_inline such waits reach
+2,131 cycles, and the reported 12,330 cycles are counted from the end of a frame three
+jobs back, across a stretch in which two GF(256) frames of n_m = 32 and 8 held both
+slots and the array input was idle between their layers.

@@ -11,7 +11,7 @@ module spb_offload_seq
   import spb_pkg::*;
 #(
   parameter int JOB_DEPTH   = 4,
-  parameter int TRACK_DEPTH = 4,
+  parameter int TRACK_DEPTH = NUM_FRAMES,
   parameter int LEN_W       = 16,
   parameter int ERASED_W    = 6
 ) (
