@@ -153,8 +153,8 @@ iterations.
 =====================================  ==========
 Measure                                Cycles
 =====================================  ==========
-Layer latency, average                 132.2
-Layer latency, maximum                 162
+Layer latency, average                 132.1
+Layer latency, maximum                 153
 Codeword interval, average             3,007
 =====================================  ==========
 
