@@ -88,49 +88,62 @@ module spb_former_write
   // ---------------------------------------------------------------------------
   // Inverse tables
   // ---------------------------------------------------------------------------
-  // One table per frame, because the former writes the table of the frame it
-  // stages while both slots read the tables of their own frames in the same
-  // cycle.
-  logic [NUM_FRAMES-1:0][SYM_W-1:0] inv_rdata;
+  // The tables of all frames share one RAM, with the frame in the address and
+  // eight inverses per word. Each slot reads from its own copy, because both
+  // slots look up an inverse in the same cycle. The former delivers the
+  // inverses in symbol order, so a word is written when its last symbol
+  // arrives. Symbol 0 has no inverse and is never looked up.
+  localparam int INV_SYMS = 8;
+  localparam int INV_SEL_W = $clog2(INV_SYMS);
+  localparam int INV_AW = FRAME_W + SYM_W - INV_SEL_W;
+  localparam int INV_WORD_W = INV_SYMS * SYM_W;
+  localparam logic [INV_SEL_W-1:0] INV_LAST = INV_SEL_W'(INV_SYMS - 1);
 
-  assign inv_ready = 1'b1;
+  typedef logic [INV_SYMS-1:0][SYM_W-1:0] inv_word_t;
 
-  for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_inv
-    localparam logic [FRAME_W-1:0] FRAME = FRAME_W'(f);
+  inv_word_t                                    inv_merge_q;
+  inv_word_t                                    inv_wr_word;
+  logic                                         inv_wr;
+  logic      [INV_AW-1:0]                       inv_wr_addr;
+  logic      [NUM_DEC_SLOTS-1:0][INV_WORD_W-1:0] inv_rd_word;
+  logic      [NUM_DEC_SLOTS-1:0][INV_SEL_W-1:0] inv_sel_q;
 
-    logic             req;
-    logic             we;
-    logic [SYM_W-1:0] addr;
+  assign inv_ready   = 1'b1;
+  assign inv_wr      = inv_valid && (inv_sym[INV_SEL_W-1:0] == INV_LAST);
+  assign inv_wr_addr = {inv_frame, inv_sym[SYM_W-1:INV_SEL_W]};
 
-    always_comb begin
-      we   = inv_valid && inv_frame == FRAME;
-      req  = we;
-      addr = inv_sym;
-      for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-        if (!we && inv_rd_req[s] && slot_frame[s] == FRAME) begin
-          req  = 1'b1;
-          addr = inv_rd_addr[s];
-        end
+  always_comb begin
+    inv_wr_word                              = inv_merge_q;
+    inv_wr_word[inv_sym[INV_SEL_W-1:0]]      = inv_value;
+  end
+
+  always_ff @(posedge clk) begin
+    if (inv_valid) begin
+      inv_merge_q[inv_sym[INV_SEL_W-1:0]] <= inv_value;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_inv
+    spb_ram_1r1w #(
+      .DEPTH(NUM_FRAMES << (SYM_W - INV_SEL_W)),
+      .WIDTH(INV_WORD_W)
+    ) u_inv (
+      .clk    (clk),
+      .rd_req (inv_rd_req[s]),
+      .rd_addr({slot_frame[s], inv_rd_addr[s][SYM_W-1:INV_SEL_W]}),
+      .rd_data(inv_rd_word[s]),
+      .wr_req (inv_wr),
+      .wr_addr(inv_wr_addr),
+      .wr_data(INV_WORD_W'(inv_wr_word))
+    );
+
+    always_ff @(posedge clk) begin
+      if (inv_rd_req[s]) begin
+        inv_sel_q[s] <= inv_rd_addr[s][INV_SEL_W-1:0];
       end
     end
 
-    spb_ram #(
-      .DEPTH(1 << SYM_W),
-      .WIDTH(SYM_W)
-    ) u_inv (
-      .clk  (clk),
-      .req  (req),
-      .we   (we),
-      .addr (addr),
-      .wdata(inv_value),
-      .rdata(inv_rdata[f])
-    );
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-      inv_rd_data[s] = inv_rdata[slot_frame[s]];
-    end
+    assign inv_rd_data[s] = inv_rd_word[s][{inv_sel_q[s], {$clog2(SYM_W) {1'b0}}}+:SYM_W];
   end
 
 endmodule
