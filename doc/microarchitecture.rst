@@ -322,8 +322,8 @@ Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7
 Profile edge tables    16 copies x 384 words x 256 bits            16 x (256x256 + 2 x 64x256)
 Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
 Decision hold          8 lanes x 256 words x 18 bits, 1R1W         16 x fakeregfile_128x64
-Decision buffers       4 frames x 8 banks x 128 words x 8 bits     registers
-Inverse tables         4 frames x 256 words x 8 bits               registers
+Decision buffers       4 frames x 128 words x 64 bits, 1R1W        4 x fakeregfile_128x64
+Inverse tables         2 slots x 128 words x 64 bits, 1R1W         2 x fakeregfile_128x64
 Lane queues            2 slots x 8 lanes x 8 words x 143 bits,     registers
                        1R1W
 Column weights         2 slots x 6 words x 256 bits, 1R1W          registers
@@ -337,10 +337,19 @@ FB message stores      8 lanes x 5 banks x 128 words x 487 bits    320 x fakereg
 The banks have these reasons. Every lane hands in a decision in the same cycle, so the
 decision hold has one memory per lane, shared by the two slots. A frame belongs to the
 former, one slot or the output stage at a time, and all four work in the same cycle, so
-the decision buffers and inverse tables are kept per frame. Within a decision buffer the
-retirement walk reads one column while it writes back another, so the buffer has eight
-banks (column mod 8). Every lane can pop its own queue in the same cycle. The two slots can decode
+the decision buffer has one RAM per frame. The inverse tables of all frames share one RAM
+with the frame in the address, and each slot reads its own copy because both slots look
+up an inverse in the same cycle. Every lane can pop its own queue in the same cycle. The two slots can decode
 frames of different profiles, so each keeps the column weights of its own frame.
+
+A decision buffer word holds eight consecutive columns, the group that the output stage
+reads. The former and the retirement walk write single columns, and the RAMs have no
+write mask, so a column write reads its word and writes it back merged one cycle later.
+The walk reads the word of one column while it writes back the word of the previous
+column on the other port. A word read in the cycle its merged contents are written comes
+back stale, so the merged word is taken from a register instead. An inverse table word
+holds eight inverses. The former sends them in ascending order, so it collects them and
+writes a word when its last inverse arrives.
 
 The hazard masks are not copied. The edge fetch reads the mask word of each layer from
 the edge table, a few layers ahead of the layer's first edge.

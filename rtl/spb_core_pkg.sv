@@ -21,7 +21,7 @@ package spb_core_pkg;
   localparam int LAYER_EDGE_W = $clog2(NUM_LANES * ROW_DEG_MAX + 1);
   localparam int ROWS_W = $clog2(NUM_LANES + 1);
   localparam int PAGE_CNT_W = MSG_PAGE_W + 1;
-  localparam int DBUF_BANKS = 8;  // decision buffer, column mod 8
+  localparam int DBUF_BANKS = 8;  // decision buffer, columns per word
   localparam int DBUF_BANK_W = $clog2(DBUF_BANKS);
   localparam int DBUF_AW = COL_W - DBUF_BANK_W;
   localparam int WR_USER_W = SLOT_IDX_W + HOLD_W + 1;  // C2V write: slot, hold, last word
@@ -72,6 +72,11 @@ package spb_core_pkg;
     logic [MSG_AW-1:0]              chan_addr;
     logic [SIB_MAX-1:0][MSG_AW-1:0] sib_addr;
   } spb_lane_edge_t;
+
+  // ---------------------------------------------------------------------------
+  // Decision buffer word, eight consecutive columns
+  // ---------------------------------------------------------------------------
+  typedef logic [DBUF_BANKS-1:0][SYM_W-1:0] spb_dbuf_word_t;
 
   // ---------------------------------------------------------------------------
   // Decision held until its layer retires

@@ -43,11 +43,12 @@ module spb_layer_retire
   input  spb_hold_t [NUM_LANES-1:0] hold_rd_data,
 
   // Decision buffer of the frame
-  output logic [DBUF_BANKS-1:0]              db_req,
-  output logic [DBUF_BANKS-1:0]              db_we,
-  output logic [DBUF_BANKS-1:0][DBUF_AW-1:0] db_addr,
-  output logic [DBUF_BANKS-1:0][  SYM_W-1:0] db_wdata,
-  input  logic [DBUF_BANKS-1:0][  SYM_W-1:0] db_rdata,
+  output logic                         db_rd_req,
+  output logic           [DBUF_AW-1:0] db_rd_addr,
+  input  spb_dbuf_word_t               db_rd_data,
+  output logic                         db_wr_req,
+  output logic           [DBUF_AW-1:0] db_wr_addr,
+  output spb_dbuf_word_t               db_wr_data,
 
   // Hazard state
   output logic [   SEQ_G_W-1:0] completed,
@@ -218,8 +219,6 @@ module spb_layer_retire
   logic   b_valid_q;
   logic   b_fire;
   walk_t  b_q;
-  logic   b_captured_q;
-  spb_hold_t b_data_q;
   spb_hold_t b_data;
   logic   a_row_end;
   logic   a_layer_end;
@@ -228,7 +227,7 @@ module spb_layer_retire
   assign a_layer_end = a_row_end && (ROWS_W'(a_lane_q) == rows_q[a_hold_q] - 1'b1);
   assign a_fire      = hold_rd_valid && hold_rd_ready;
 
-  assign hold_rd_valid = a_valid_q && (!b_valid_q || b_fire);
+  assign hold_rd_valid = a_valid_q;
   assign hold_rd_lane  = a_lane_q;
   assign hold_rd_addr  = {a_hold_q, a_pos_q};
 
@@ -268,33 +267,28 @@ module spb_layer_retire
   // ---------------------------------------------------------------------------
   // Stage B: decision buffer read
   // ---------------------------------------------------------------------------
+  // The hold data is used in the cycle after its read, and stage B never
+  // waits, because the decision buffer has its own read and write ports.
   logic                   c_valid_q;
   walk_t                  c_q;
   spb_hold_t              c_data_q;
-  logic [DBUF_BANK_W-1:0] b_bank;
   logic [DBUF_BANK_W-1:0] c_bank;
+  logic [DBUF_AW-1:0]     b_word;
+  logic [DBUF_AW-1:0]     c_word;
 
-  assign b_data = b_captured_q ? b_data_q : hold_rd_data[b_q.lane];
-  assign b_bank = b_data.col[DBUF_BANK_W-1:0];
+  assign b_data = hold_rd_data[b_q.lane];
+  assign b_fire = b_valid_q;
+  assign b_word = b_data.col[COL_W-1:DBUF_BANK_W];
   assign c_bank = c_data_q.col[DBUF_BANK_W-1:0];
-  assign b_fire = b_valid_q && !(c_valid_q && c_bank == b_bank);
+  assign c_word = c_data_q.col[COL_W-1:DBUF_BANK_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid_q    <= 1'b0;
-      b_captured_q <= 1'b0;
+      b_valid_q <= 1'b0;
     end else if (start) begin
-      b_valid_q    <= 1'b0;
-      b_captured_q <= 1'b0;
+      b_valid_q <= 1'b0;
     end else begin
-      if (a_fire) begin
-        b_valid_q    <= 1'b1;
-        b_captured_q <= 1'b0;
-      end else if (b_fire) begin
-        b_valid_q <= 1'b0;
-      end else if (b_valid_q) begin
-        b_captured_q <= 1'b1;
-      end
+      b_valid_q <= a_fire;
     end
   end
 
@@ -304,9 +298,6 @@ module spb_layer_retire
       b_q.row_end   <= a_row_end;
       b_q.layer_end <= a_layer_end;
       b_q.hold      <= a_hold_q;
-    end
-    if (b_valid_q && !b_fire && !b_captured_q) begin
-      b_data_q <= hold_rd_data[b_q.lane];
     end
     if (b_fire) begin
       c_q      <= b_q;
@@ -326,6 +317,10 @@ module spb_layer_retire
   logic [LAYER_W-1:0] c_layer_q;
   logic [SEQ_G_W-1:0] retired_q;
   logic               c_apply;
+  logic               c_bypass_q;
+  spb_dbuf_word_t     c_last_q;
+  spb_dbuf_word_t     c_base;
+  spb_dbuf_word_t     c_merged;
   logic               c_unchanged;
   logic               c_row_ok;
   logic [ROW_W-1:0]   c_counter;
@@ -343,7 +338,8 @@ module spb_layer_retire
   end
 
   assign c_apply      = c_valid_q && !stop_q;
-  assign c_unchanged  = unchanged_q && (db_rdata[c_bank] == c_data_q.sym);
+  assign c_base       = c_bypass_q ? c_last_q : db_rd_data;
+  assign c_unchanged  = unchanged_q && (c_base[c_bank] == c_data_q.sym);
   assign c_row_ok     = c_unchanged && sat_q[c_q.hold][c_q.lane];
   assign c_counter    = !c_row_ok ? '0
                       : (counter_q == info_q.mrows) ? counter_q : counter_q + 1'b1;
@@ -456,23 +452,38 @@ module spb_layer_retire
     end
   end
 
-  // Decision buffer port: stage B reads, stage C writes
+  // ---------------------------------------------------------------------------
+  // Decision buffer ports
+  // ---------------------------------------------------------------------------
+  // Stage B reads the word of its column and stage C writes it back with the
+  // new decision merged in. A word that stage B reads while stage C writes it
+  // comes back stale, so stage C then takes the merged word it wrote.
   always_comb begin
-    for (int b = 0; b < DBUF_BANKS; b++) begin
-      db_req[b]   = 1'b0;
-      db_we[b]    = 1'b0;
-      db_addr[b]  = '0;
-      db_wdata[b] = c_data_q.sym;
-      if (c_apply && c_bank == DBUF_BANK_W'(unsigned'(b))) begin
-        db_req[b]  = 1'b1;
-        db_we[b]   = 1'b1;
-        db_addr[b] = c_data_q.col[COL_W-1:DBUF_BANK_W];
-      end else if (b_fire && b_bank == DBUF_BANK_W'(unsigned'(b))) begin
-        db_req[b]  = 1'b1;
-        db_addr[b] = b_data.col[COL_W-1:DBUF_BANK_W];
-      end
+    c_merged         = c_base;
+    c_merged[c_bank] = c_data_q.sym;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_bypass_q <= 1'b0;
+    end else if (start) begin
+      c_bypass_q <= 1'b0;
+    end else begin
+      c_bypass_q <= b_fire && c_apply && (b_word == c_word);
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (c_apply) begin
+      c_last_q <= c_merged;
+    end
+  end
+
+  assign db_rd_req  = b_fire;
+  assign db_rd_addr = b_word;
+  assign db_wr_req  = c_apply;
+  assign db_wr_addr = c_word;
+  assign db_wr_data = c_merged;
 
   assign retired      = retired_q;
   assign stop         = stop_q && !draining_q;

@@ -345,11 +345,12 @@ module spb_layer_sched
   logic           [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0] lane_valid;
   logic           [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0] lane_ready;
 
-  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0]              db_req;
-  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0]              db_we;
-  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][DBUF_AW-1:0] db_addr;
-  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][SYM_W-1:0]   db_wdata;
-  logic [NUM_DEC_SLOTS-1:0][DBUF_BANKS-1:0][SYM_W-1:0]   db_rdata;
+  logic           [NUM_DEC_SLOTS-1:0]              db_rd_req;
+  logic           [NUM_DEC_SLOTS-1:0][DBUF_AW-1:0] db_rd_addr;
+  spb_dbuf_word_t [NUM_DEC_SLOTS-1:0]              db_rd_data;
+  logic           [NUM_DEC_SLOTS-1:0]              db_wr_req;
+  logic           [NUM_DEC_SLOTS-1:0][DBUF_AW-1:0] db_wr_addr;
+  spb_dbuf_word_t [NUM_DEC_SLOTS-1:0]              db_wr_data;
 
   logic [NUM_DEC_SLOTS-1:0] release_want;
   logic [NUM_DEC_SLOTS-1:0] release_grant;
@@ -544,11 +545,12 @@ module spb_layer_sched
       .hold_rd_lane   (hold_rd_lane[s]),
       .hold_rd_addr   (hold_rd_addr[s]),
       .hold_rd_data   (hold_rd_data),
-      .db_req         (db_req[s]),
-      .db_we          (db_we[s]),
-      .db_addr        (db_addr[s]),
-      .db_wdata       (db_wdata[s]),
-      .db_rdata       (db_rdata[s]),
+      .db_rd_req      (db_rd_req[s]),
+      .db_rd_addr     (db_rd_addr[s]),
+      .db_rd_data     (db_rd_data[s]),
+      .db_wr_req      (db_wr_req[s]),
+      .db_wr_addr     (db_wr_addr[s]),
+      .db_wr_data     (db_wr_data[s]),
       .completed      (completed),
       .retired        (retired),
       .hold_written   (hold_written),
@@ -646,20 +648,22 @@ module spb_layer_sched
   logic                                  out_db_req;
   logic [FRAME_W-1:0]                    out_db_frame;
   logic [DBUF_AW-1:0]                    out_db_addr;
-  logic [DBUF_BANKS-1:0][SYM_W-1:0]      out_db_rdata;
+  spb_dbuf_word_t                        out_db_rdata;
 
   spb_dec_buf u_decisions (
     .clk         (clk),
+    .rst_n       (rst_n),
     .former_we   (chan_valid && chan_ready),
     .former_frame(chan_frame),
     .former_col  (chan_col),
     .former_sym  (chan_best),
     .slot_frame  (retire_frame),
-    .ret_req     (db_req),
-    .ret_we      (db_we),
-    .ret_addr    (db_addr),
-    .ret_wdata   (db_wdata),
-    .ret_rdata   (db_rdata),
+    .ret_rd_req  (db_rd_req),
+    .ret_rd_addr (db_rd_addr),
+    .ret_rd_data (db_rd_data),
+    .ret_wr_req  (db_wr_req),
+    .ret_wr_addr (db_wr_addr),
+    .ret_wr_data (db_wr_data),
     .out_req     (out_db_req),
     .out_frame   (out_db_frame),
     .out_addr    (out_db_addr),

@@ -37,6 +37,8 @@ dv/checkers/spb_edge_fetch_checker.sv
 dv/checkers/spb_edge_fetch_bind.sv
 dv/checkers/spb_layer_sched_checker.sv
 dv/checkers/spb_layer_sched_bind.sv
+dv/checkers/spb_dec_buf_checker.sv
+dv/checkers/spb_dec_buf_bind.sv
 dv/checkers/spb_core_ram_fifo_checker.sv
 dv/checkers/spb_core_ram_fifo_bind.sv
 dv/checkers/spb_cn_array_monitor.sv

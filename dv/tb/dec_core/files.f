@@ -49,6 +49,8 @@ dv/tb/dec_core/tb_monitor.sv
 dv/tb/dec_core/tb_directed_monitor.sv
 dv/checkers/spb_layer_sched_checker.sv
 dv/checkers/spb_layer_sched_bind.sv
+dv/checkers/spb_dec_buf_checker.sv
+dv/checkers/spb_dec_buf_bind.sv
 dv/checkers/spb_msg_mem_checker.sv
 dv/checkers/spb_msg_mem_bind.sv
 dv/checkers/spb_edge_fetch_checker.sv
