@@ -148,7 +148,7 @@ module spb_c2v_write
 
     assign c2v_found[l]    = match.found;
     assign mem_wr_valid[l] = c2v_valid[l];
-    assign mem_wr_addr[l]  = msg_addr(info.c2v_base, c2v_tag[l].edge_id, info.cfg.wide) + MSG_AW'(word_q);
+    assign mem_wr_addr[l]  = msg_word_addr(info.c2v_base, c2v_tag[l].edge_id, info.cfg.wide, word_q);
     assign mem_wr_data[l]  = msg_to_word(c2v_msg[l], word_q);
     assign mem_wr_user[l]  = {match.slot, hold, last_word};
     assign c2v_ready[l]    = mem_wr_ready[l] && last_word;

@@ -107,6 +107,15 @@ package spb_core_pkg;
     return base + offset;
   endfunction
 
+  // Word address of one word of a message. Only a wide message has a second
+  // word, so the word select fills the low offset bit and needs no second add.
+  function automatic logic [MSG_AW-1:0] msg_word_addr(input logic [MSG_AW-1:0] base, input logic [EDGE_W-1:0] index,
+                                                      input logic wide, input logic upper);
+    logic [MSG_AW-1:0] offset;
+    offset = wide ? {index, upper} : {1'b0, index};
+    return base + offset;
+  endfunction
+
   // Global layer sequence modulo HOLD_SLOTS, (iter.L + layer) mod 8, from the
   // low bits of the iteration, the layer and the layer count
   function automatic logic [HOLD_W-1:0] hold_index(input logic [HOLD_W-1:0] iter, input logic [HOLD_W-1:0] layer,

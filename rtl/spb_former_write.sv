@@ -56,8 +56,7 @@ module spb_former_write
   assign chan_last_word = !chan_info.cfg.wide || chan_word_q;
 
   assign mem_wr_valid = chan_valid;
-  assign mem_wr_addr  = msg_addr(chan_info.chan_base, EDGE_W'(chan_col), chan_info.cfg.wide)
-                      + MSG_AW'(chan_word_q);
+  assign mem_wr_addr  = msg_word_addr(chan_info.chan_base, EDGE_W'(chan_col), chan_info.cfg.wide, chan_word_q);
   assign mem_wr_data  = msg_to_word(chan_msg, chan_word_q);
   assign mem_wr_user  = WR_USER_W'(chan_frame);
   assign chan_ready   = mem_wr_ready && chan_last_word;
