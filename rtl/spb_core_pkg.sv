@@ -21,7 +21,7 @@ package spb_core_pkg;
   localparam int LAYER_EDGE_W = $clog2(NUM_LANES * ROW_DEG_MAX + 1);
   localparam int ROWS_W = $clog2(NUM_LANES + 1);
   localparam int PAGE_CNT_W = MSG_PAGE_W + 1;
-  localparam int DBUF_BANKS = 8;  // decision buffer, column mod 8
+  localparam int DBUF_BANKS = 8;  // decision buffer, columns per word
   localparam int DBUF_BANK_W = $clog2(DBUF_BANKS);
   localparam int DBUF_AW = COL_W - DBUF_BANK_W;
   localparam int WR_USER_W = SLOT_IDX_W + HOLD_W + 1;  // C2V write: slot, hold, last word
@@ -74,6 +74,11 @@ package spb_core_pkg;
   } spb_lane_edge_t;
 
   // ---------------------------------------------------------------------------
+  // Decision buffer word, eight consecutive columns
+  // ---------------------------------------------------------------------------
+  typedef logic [DBUF_BANKS-1:0][SYM_W-1:0] spb_dbuf_word_t;
+
+  // ---------------------------------------------------------------------------
   // Decision held until its layer retires
   // ---------------------------------------------------------------------------
   typedef struct packed {
@@ -99,6 +104,15 @@ package spb_core_pkg;
                                                  input logic wide);
     logic [MSG_AW-1:0] offset;
     offset = wide ? {index, 1'b0} : {1'b0, index};
+    return base + offset;
+  endfunction
+
+  // Word address of one word of a message. Only a wide message has a second
+  // word, so the word select fills the low offset bit and needs no second add.
+  function automatic logic [MSG_AW-1:0] msg_word_addr(input logic [MSG_AW-1:0] base, input logic [EDGE_W-1:0] index,
+                                                      input logic wide, input logic upper);
+    logic [MSG_AW-1:0] offset;
+    offset = wide ? {index, upper} : {1'b0, index};
     return base + offset;
   endfunction
 
