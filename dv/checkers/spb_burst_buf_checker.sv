@@ -58,8 +58,10 @@ module spb_burst_buf_checker
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
+  // The front end offers a beat only while wr_ready is high, so a full
+  // buffer shows as wr_ready low and never as a refused beat.
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) !wr_ready);
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) wr_drop);

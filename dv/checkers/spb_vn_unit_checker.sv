@@ -129,7 +129,9 @@ module spb_vn_unit_checker
   c_out_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
 
+  // in_ready includes order_push_ready, so a full queue shows as
+  // order_push_ready low and never as a push into it.
   c_order_full :
-  cover property (@(posedge clk) disable iff (!rst_n) order_push && !order_push_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) !order_push_ready);
 
 endmodule

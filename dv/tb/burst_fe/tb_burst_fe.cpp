@@ -25,9 +25,11 @@ struct Options {
   int bad_profile = 0;     // percent of bursts on a bad or uncommitted slot
   int aborts      = 0;     // percent of good bursts aborted while held
   int max_bits    = 4096;
+  int drain_stall = 0;     // cycles of each stall of the burst data reader
 };
 
 Slot slots[tb::kSlots];
+constexpr int kBufferWords = 128;  // burst buffer depth of the front end, four beats a word
 
 // -----------------------------------------------------------------------------
 // Bursts
@@ -157,6 +159,8 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
   int data_expected = 0;
   int abort_wait = -1;           // cycles until the abort of the held job
   uint64_t quiet = 0;
+  bool current_has_data = false;
+  int max_words = 0;
 
   bool acc_waited = false;   // ready follows a cycle of acc_valid, as in the profile manager
   while (jobs_done < options.bursts || data_checked < data_expected) {
@@ -184,6 +188,7 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
     // Consumers
     bench->job_ready = !tb::chance(rng, options.bp);
     bench->buf_ready = !tb::chance(rng, options.bp * 2 > 95 ? 95 : options.bp * 2);
+    if (options.drain_stall && (bench.cycle() / uint64_t(options.drain_stall)) % 2 == 1) bench->buf_ready = 0;
     bench->buf_last = !data.empty() && data_beat == (size_t(data.front().llr_count) + 7) / 8 - 1;
 
     // Abort of the held job while it is still being received or checked
@@ -199,6 +204,7 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
         b.abort = false;
         data.pop_back();
         --data_expected;
+        current_has_data = false;
         abort_wait = -1;
       }
     }
@@ -232,6 +238,7 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
         data.push_back(current);
         ++data_expected;
       }
+      current_has_data = current.has_data;
     }
     if (beat_fire) {
       valid = false;
@@ -282,6 +289,15 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
       quiet = 0;
     }
 
+    // Words held for the reader, four beats each, every burst from a new word
+    int words = 0;
+    for (size_t i = 0; i < data.size(); ++i) {
+      const bool receiving = sending && current_has_data && i + 1 == data.size();
+      const int beats = receiving ? beat : int(data[i].beats.size());
+      words += (beats + 3) / 4 - (i == 0 ? int(data_beat) / 4 : 0);
+    }
+    max_words = std::max(max_words, words);
+
     if (++quiet > 5000) tb::fail(test_name, "no progress for 5000 cycles");
     bench.tick();
   }
@@ -291,8 +307,10 @@ void run(tb::Bench<Vtb_burst_fe>& bench, const Options& options) {
     if (bench->buf_valid) tb::fail(test_name, "burst data left after the last committed burst");
     bench.tick();
   }
-  std::printf("%d bursts, %d committed, %llu cycles\n", options.bursts, data_checked,
-              (unsigned long long)bench.cycle());
+  std::printf("%d bursts, %d committed, %llu cycles, at most %d words held\n", options.bursts, data_checked,
+              (unsigned long long)bench.cycle(), max_words);
+  if (options.drain_stall && max_words < kBufferWords)
+    tb::fail(test_name, "the reader stalls never filled the " + std::to_string(kBufferWords) + "-word burst buffer");
 }
 
 }  // namespace
@@ -308,6 +326,7 @@ int main(int argc, char** argv) {
   options.bad_profile = int(tb::plusarg(argc, argv, "bad", 0));
   options.aborts = int(tb::plusarg(argc, argv, "aborts", 0));
   options.max_bits = int(tb::plusarg(argc, argv, "max_bits", 4096));
+  options.drain_stall = int(tb::plusarg(argc, argv, "drain_stall", 0));
 
   tb::init_slots(slots, rng, options.max_bits);
   slots[7].derived = tb::pack_derived(slots[7].prof, 0);

@@ -335,11 +335,13 @@ struct StreamStats {
   uint64_t first_output = 0;
   int accepted = 0;
   int checked = 0;
+  int max_in_flight = 0;
 };
 
 struct StreamTraffic {
   int idle = 0;                   // percent of cycles without a new input
   int backpressure = 0;           // percent of cycles with the output stalled
+  int stall = 0;                  // a stall holds the output for this many cycles
   uint64_t quiet_limit = 2000;
   const char* item = "an item";
 };
@@ -355,6 +357,7 @@ StreamStats run_stream(Bench<Top>& bench, Rng& rng, std::deque<Item> items, cons
   Item current;
   const size_t total = items.size();
   uint64_t quiet = 0;
+  int stall_left = 0;
 
   while (stats.checked < int(total)) {
     if (!driving && !items.empty() && !chance(rng, traffic.idle)) {
@@ -364,7 +367,14 @@ StreamStats run_stream(Bench<Top>& bench, Rng& rng, std::deque<Item> items, cons
       drive(current);
     }
     bench->in_valid = driving;
-    bench->out_ready = !chance(rng, traffic.backpressure);
+    bool stalled = chance(rng, traffic.backpressure);
+    if (stall_left > 0) {
+      --stall_left;
+      stalled = true;
+    } else if (stalled && traffic.stall > 1) {
+      stall_left = traffic.stall - 1;
+    }
+    bench->out_ready = !stalled;
     bench.settle();
 
     const bool in_fire = bench->in_valid && bench->in_ready;
@@ -391,6 +401,7 @@ StreamStats run_stream(Bench<Top>& bench, Rng& rng, std::deque<Item> items, cons
       stats.accept_cycle.push_back(bench.cycle());
       ++stats.accepted;
       expected.push_back(current);
+      stats.max_in_flight = std::max(stats.max_in_flight, int(expected.size()));
       driving = false;
     }
     bench.tick();

@@ -25,6 +25,7 @@ struct Options {
   int edges        = 1000;
   int count        = -1;   // sibling count of every edge, -1 for a mix
   int backpressure = 0;
+  int stall        = 0;    // cycles of each output stall
   int idle         = 0;
 };
 
@@ -72,6 +73,7 @@ Stats run(tb::Bench<Vtb_vn_unit>& bench, std::deque<Edge> edges, const Options& 
   tb::StreamTraffic traffic;
   traffic.idle = options.idle;
   traffic.backpressure = options.backpressure;
+  traffic.stall = options.stall;
   traffic.item = "an edge";
 
   auto drive = [&](const Edge& edge) {
@@ -130,6 +132,7 @@ int main(int argc, char** argv) {
   options.count = int(tb::plusarg(argc, argv, "count", -1));
   options.backpressure = int(tb::plusarg(argc, argv, "backpressure", 0));
   options.idle = int(tb::plusarg(argc, argv, "idle", 0));
+  options.stall = int(tb::plusarg(argc, argv, "stall", 0));
   const bool rate = tb::plusarg(argc, argv, "rate", 1) != 0;
 
   if (options.nm && (options.nm < tb::kNmMin || options.nm > tb::kNmMax))
@@ -156,7 +159,8 @@ int main(int argc, char** argv) {
   std::deque<Edge> edges;
   for (int i = 0; i < options.edges; ++i) edges.push_back(random_edge(options));
   const Stats stats = run(bench, edges, options);
-  std::printf("%d edges checked in %llu cycles\n", stats.checked, (unsigned long long)bench.cycle());
+  std::printf("%d edges checked in %llu cycles, at most %d in flight\n", stats.checked,
+              (unsigned long long)bench.cycle(), stats.max_in_flight);
   std::printf("PASS %s\n", test_name.c_str());
   return 0;
 }
