@@ -4,19 +4,21 @@
 # =============================================================================
 
 import argparse
-import concurrent.futures
+import heapq
 import json
 import os
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TESTLIST = Path("dv/tests/testlist.txt")
 KNOWN_FAILURES = Path("dv/tests/known_failures.txt")
+TEST_SECONDS = Path("dv/tests/test_seconds.txt")
 BUILD_DIR = Path(os.environ.get("SPB_BUILD_DIR", "build"))
 LOG_DIR = BUILD_DIR / "logs"
 COVERAGE_DIR = BUILD_DIR / "coverage"
@@ -74,6 +76,20 @@ def parse_known_failures(path):
         except re.error as error:
             errors.append(f"{path}:{number}: bad failure message pattern: {error}")
     return known, errors
+
+
+def read_seconds(path):
+    """Measured seconds per test; a test without a line is estimated at its time limit."""
+    if not path.is_file():
+        return {}
+    rows = (line.split("#", 1)[0].split() for line in path.read_text().splitlines())
+    return {row[0]: float(row[1]) for row in rows if len(row) == 2}
+
+
+def write_seconds(path, seconds):
+    lines = [line for line in path.read_text().splitlines() if line.startswith("#")] if path.is_file() else []
+    lines += [f"{name:<40} {seconds[name]:8.1f}" for name in sorted(seconds)]
+    path.write_text("\n".join(lines) + "\n")
 
 
 # -----------------------------------------------------------------------------
@@ -165,6 +181,7 @@ def main():
     parser.add_argument("--filter", help="run only tests whose name matches this regular expression")
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="tests run at once (default: nproc)")
+    parser.add_argument("--record", action="store_true", help=f"store the seconds of every test run in {TEST_SECONDS}")
     options = parser.parse_args()
     os.chdir(ROOT)
 
@@ -184,29 +201,79 @@ def main():
         print(f"0 passed, {max(1, len(errors))} failed")
         return 1
 
-    # Builds, tops first
-    keys = sorted({test["build"] for test in tests if test["build"]}, key=lambda key: (key[:3] != "top", key))
-    problems = {}
-    jobs = int(os.environ.get("SPB_JOBS", "4"))
-    print(f"building {len(keys)} target(s), {jobs} at once", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        for key, problem, seconds in pool.map(build, keys):
-            problems[key] = problem
-            print(f"build {key}: {problem}" if problem else f"built {key} ({seconds:.1f} s)", flush=True)
-
-    # Tests, reported in list order as they finish
+    # Builds and tests share the workers. A build starts whenever a build slot
+    # is free, and a test as soon as its model is built, longest first, so the
+    # long top-level tests do not wait behind the build phase or the short tests.
     COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
-    results = []
+    seconds = read_seconds(TEST_SECONDS)
+    estimate = {test["name"]: seconds.get(test["name"], float(test["timeout"])) for test in tests}
+    waiting = {}
+    for index, test in enumerate(tests):
+        waiting.setdefault(test["build"], []).append((-estimate[test["name"]], index))
+    ready = waiting.pop(None, [])
+    heapq.heapify(ready)
+    builds = sorted(waiting, key=lambda key: min(waiting[key]))
+    build_slots = max(1, int(os.environ.get("SPB_JOBS", "4")))
+    problems, results = {}, [None] * len(tests)
     counts = {"PASS": 0, "KNOWN": 0, "FAIL": len(errors)}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_test, test, problems) for test in tests]
-        for test, future in zip(tests, futures):
-            category, reason, seconds, text = future.result()
-            word, detail = verdict(test, category, reason, text, known)
-            counts[word] += 1
-            print(f"{word} {test['name']} ({seconds:.1f} s)" + (f": {detail}" if detail else ""), flush=True)
-            results.append({"name": test["name"], "category": category, "verdict": word, "reason": reason,
-                            "seconds": round(seconds, 3), "log": str(LOG_DIR / (test["name"] + ".log"))})
+    state = {"building": 0}
+    lock = threading.Condition()
+    print(f"{len(builds)} build(s), {build_slots} at once; {len(tests)} test(s); {options.jobs} worker(s)", flush=True)
+
+    def next_task():
+        with lock:
+            while True:
+                if builds and state["building"] < build_slots:
+                    state["building"] += 1
+                    return "build", builds.pop(0)
+                if ready:
+                    return "test", tests[heapq.heappop(ready)[1]]
+                if not builds and state["building"] == 0:
+                    return None
+                lock.wait()
+
+    def worker():
+        while task := next_task():
+            kind, item = task
+            if kind == "build":
+                try:
+                    key, problem, taken = build(item)
+                except OSError as error:
+                    key, problem, taken = item, f"build did not start: {error}", 0.0
+                with lock:
+                    problems[key] = problem
+                    state["building"] -= 1
+                    for entry in waiting.pop(key):
+                        heapq.heappush(ready, entry)
+                    print(f"build {key}: {problem}" if problem else f"built {key} ({taken:.1f} s)", flush=True)
+                    lock.notify_all()
+                continue
+            try:
+                category, reason, taken, text = run_test(item, problems)
+            except OSError as error:
+                category, reason, taken, text = "crash", f"did not start: {error}", 0.0, ""
+            word, detail = verdict(item, category, reason, text, known)
+            with lock:
+                counts[word] += 1
+                print(f"{word} {item['name']} ({taken:.1f} s)" + (f": {detail}" if detail else ""), flush=True)
+                results[tests.index(item)] = {
+                    "name": item["name"], "category": category, "verdict": word, "reason": reason,
+                    "seconds": round(taken, 3), "log": str(LOG_DIR / (item["name"] + ".log"))}
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, options.jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    for index, test in enumerate(tests):
+        if results[index] is None:
+            print(f"FAIL {test['name']}: no result", flush=True)
+            counts["FAIL"] += 1
+            results[index] = {"name": test["name"], "category": "crash", "verdict": "FAIL", "reason": "no result",
+                              "seconds": 0.0, "log": ""}
+    if options.record:
+        seconds.update({result["name"]: result["seconds"] for result in results if result["verdict"] != "FAIL"})
+        write_seconds(TEST_SECONDS, seconds)
 
     if not options.filter:
         for name in sorted(set(known) - {test["name"] for test in tests}):
