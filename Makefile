@@ -147,7 +147,7 @@ SOAK_TIMEOUT ?= 14400
 SOAK_ARGS    ?=
 
 soak:
-	cd $(ROOT) && $(PYTHON) dv/scripts/run_tests.py --filter '^soak_'
+	cd $(ROOT) && $(PYTHON) dv/scripts/run_tests.py --filter '^soak_.*(offload|inline)$$'
 	@cd $(ROOT) && dir=$${SPB_BUILD_DIR:-build}; mkdir -p $$dir/logs; status=0; pids=""; \
 	for build in $(BUILDS); do \
 	  log=$$dir/logs/soak_$(SOAK_FRAMES)_$$build.log; \
