@@ -201,14 +201,16 @@ void throughput(Bench& bench, const spb::Profile& prof, bool bounded) {
 // Code changes
 // -----------------------------------------------------------------------------
 // Idle cycles at the check node array input at each change between
-// consecutive jobs: from the previous job's last edge, and from the end of
-// the last frame that ended before the new job's first edge. Pairs of frames
-// that need more than the message memory together are reported only.
+// consecutive jobs, counted from the last edge of every earlier job to the new
+// job's first edge. While an earlier frame still issues layers, its own gaps
+// between layers are not caused by the change and are not counted. Pairs of
+// frames that need more than the message memory together are reported only.
 struct SwitchFigures {
   uint64_t worst_fit = 0;
   uint64_t worst_over = 0;
   int changes = 0;
   int over = 0;
+  size_t worst_fit_job = 0;
 };
 
 SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Profile>& job_prof,
@@ -227,31 +229,27 @@ SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Pro
   }
 
   SwitchFigures figures;
+  size_t latest = 0;
   for (size_t i = 1; i < seen.size(); ++i) {
+    if (seen[i - 1].last_edge >= seen[latest].last_edge) latest = i - 1;
+
+    // No earlier frame issuing before the first edge
     const uint64_t first = seen[i].first_edge;
-    const uint64_t last = seen[i - 1].last_edge;
-    const uint64_t gap = first > last ? probe.idle_between(last, first) : 0;
-    uint64_t freed = 0;
-    bool any = false;
-    for (size_t j = 0; j < i; ++j)
-      if (seen[j].last_edge < first && (!any || seen[j].last_edge > freed)) {
-        freed = seen[j].last_edge;
-        any = true;
-      }
-    const uint64_t slot_gap = any ? probe.idle_between(freed, first) : 0;
-    const uint64_t idle = std::max(gap, slot_gap);
+    const uint64_t ended = seen[latest].last_edge;
+    const uint64_t idle = first > ended ? probe.idle_between(ended, first) : 0;
+
     const int together = pages(job_prof[i - 1]) + pages(job_prof[i]);
     const bool change = job_prof[i].name != job_prof[i - 1].name;
     const bool fits = together <= kMessagePages;
-    std::printf("job %zu: %s -> %s (%d + %d pages): first edge %llu, previous job's last edge %llu, idle %llu cycles "
-                "from it and %llu from the last frame's end%s\n",
+    std::printf("job %zu: %s -> %s (%d + %d pages): first edge %llu, last edge of earlier jobs %llu (job %zu), "
+                "idle %llu cycles with no frame issuing%s\n",
                 i, job_prof[i - 1].name.c_str(), job_prof[i].name.c_str(), pages(job_prof[i - 1]),
-                pages(job_prof[i]), (unsigned long long)(first + offset), (unsigned long long)(last + offset),
-                (unsigned long long)gap,
-                (unsigned long long)slot_gap, fits ? "" : ", more than the message memory together");
+                pages(job_prof[i]), (unsigned long long)(first + offset), (unsigned long long)(ended + offset), latest,
+                (unsigned long long)idle, fits ? "" : ", more than the message memory together");
     if (!change) continue;
     figures.changes++;
     if (fits) {
+      if (idle >= figures.worst_fit) figures.worst_fit_job = i;
       figures.worst_fit = std::max(figures.worst_fit, idle);
     } else {
       figures.over++;
@@ -288,6 +286,9 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
            (unsigned long long)f.worst_fit, f.changes - f.over, (unsigned long long)kSwitchIdleLimit,
            (unsigned long long)f.worst_over, f.over);
   std::printf("%s\n", figure.c_str());
+  if (f.changes - f.over > 0)
+    std::printf("largest idle at a change that fits: job %zu, %s -> %s\n", f.worst_fit_job,
+                job_prof[f.worst_fit_job - 1].name.c_str(), job_prof[f.worst_fit_job].name.c_str());
   if (f.changes - f.over == 0) fail("no code change between frames that fit together");
   if (f.worst_fit > kSwitchIdleLimit) fail("%s", figure.c_str());
   bench.set_summary(figure);
