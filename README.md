@@ -40,7 +40,8 @@ the build has them, with results compared bit for bit with the C++ reference mod
 * Profiles over GF(64) and GF(256) with N.m up to 4,096 bits, up to 2,728 edges, layers
   of one to eight rows, loaded through APB, validated by a separate command and
   committed atomically with reference counts per copy.
-* Decoding with n_m of 8 to 32, step budget up to 2.n_m, two frames in flight, convergence
+* Decoding with n_m of 8 to 32, step budget up to 2.n_m, two frames decoding and up to
+  eight in the core (staging, decoding and waiting for output in job order), convergence
   and failure statuses and iteration counts equal to the model, including a frame of the
   largest profile (2,728 edges).
 * Depuncturing by redundancy version and saturating HARQ combining (on-chip in Inline,
@@ -96,6 +97,14 @@ message given on its line; any other failure of a listed test fails the run.
 SPB_BUILD_DIR sets the build folder (build/ by default), and COVERAGE=0 builds without
 coverage.
 
+Some tests run on models built with `SPB_SYNTH_MACROS` and the behavioural models of the
+ASAP7 RAM macros (dv/netlist/macros), in which read data is unknown after a cycle without
+a read, as in the platform's own model: the RAM wrapper and DMA testbenches (tbm) and six
+top-level tests of both builds (topm). They show that no unit depends on a RAM holding its
+read data, which the register arrays of the RTL models do. These models carry no
+coverage. Tests start as soon as their model is built, longest first by the seconds in
+dv/tests/test_seconds.txt.
+
 The tops and the decoder-core testbench are built with Verilator's hierarchical
 verilation: the units listed in dv/harness/hier.vlt (FB unit, VN unit, operand gather,
 decision) and dv/tb/dec_core/hier.vlt are compiled once and shared by their eight
@@ -124,6 +133,7 @@ CI runs `.ci/run`, which installs galois and runs the targets below in this orde
 | make soak | Reconfiguration soak of 10,000 frames on both builds (outside CI) |
 | make accuracy | Fixed-point model against floating-point BP, 5,000 frames per point (outside CI) |
 | make synth, make pnr | ASAP7 flow (see Implementation, outside CI) |
+| make netlist, make xcheck | Gate-level simulation of synthesized units in Icarus with the ASAP7 cell and RAM macro models: a netlist against its RTL on random stimulus, and every unit of dv/netlist/units.txt started from X with its control outputs known after reset (outside CI, needs the OpenROAD flow) |
 
 ## Measured Results
 
@@ -133,26 +143,26 @@ named.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,303 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
-| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,297 cycles per codeword | make test (throughput_testcode_inline) |
-| Throughput, random-structure code with the test code's parameters (no target) | 9,972 (Offload) and 9,978 (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
-| Throughput, test code, decoder core alone | 3,007 cycles per codeword | make test (dec_core_throughput) |
-| Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.2 cycles on average, 162 at most, issue to last result | make test (dec_core_layer_latency) |
-| Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 20 cycles | make test (dec_core_code_switch) |
-| Check node array idle at a code change at the tops (target at most 64) | missed: 594 (Offload) and 476 (Inline) behind a long GF(256) frame, 148 and 17,097 in random sequences, 1,489 in the decoder core | make test (code_switch_*, dec_core_code_switch_long, failing) |
-| Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,310 cycles to stage; the array idles 3,422 cycles between them | make test (dec_core_large_pair_wait) |
-| Edge-table stall, irregular weight-4 profile (design review R9) | 99 stalled requests of 34,512 with both frames on one copy, none on two copies | make test (dec_core_r9_one_copy, dec_core_r9_two_copies) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,301.4 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
+| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,301.5 cycles per codeword | make test (throughput_testcode_inline) |
+| Throughput, random-structure code with the test code's parameters (no target) | 9,969.9 (Offload) and 9,945.0 (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
+| Throughput, test code, decoder core alone | 2,996.0 cycles per codeword | make test (dec_core_throughput) |
+| Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.2 cycles on average, 158 at most, issue to last result | make test (dec_core_layer_latency) |
+| Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 42 cycles; 5 behind a long GF(256) frame | make test (dec_core_code_switch, dec_core_code_switch_long) |
+| Check node array idle at a code change at the tops, counted while no frame issues layers (target at most 64) | 0 behind a long GF(256) frame on both builds and in the random sequence of Inline; missed in the random sequence of Offload: 1,887 at the change to a 16-page frame that waits for a contiguous run of pages | make test (code_switch_*, code_switch_random_offload failing) |
+| Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,589 cycles to stage; the array idles 3,289 cycles between them | make test (dec_core_large_pair_wait) |
+| Edge-table stall, irregular weight-4 profile (design review R9) | 91 stalled requests of 35,168 with both frames on one copy, none on two copies | make test (dec_core_r9_one_copy, dec_core_r9_two_copies) |
 | DMA reads in flight at the Offload top (requirement eight) | 8 at a 400-cycle memory latency | make test (dma_reads_in_flight_offload) |
-| Completion record write at a 200-cycle memory latency | 208 cycles from AW to B, 928 cycles per job | make test (dma_record_latency_offload) |
+| Completion record write at a 200-cycle memory latency | 205.6 cycles from AW to B, 1,056.5 cycles per job | make test (dma_record_latency_offload) |
 | FB unit row interval, degree 4, B = 2.n_m | n_m cycles | make test (fb_unit_interval) |
 | Former staging, test code / GF(256) N = 512 n_m = 32 | 573 / 2,141 cycles, 544 / 2,112 back to back | make test (sym_former_staging) |
 | Reconfiguration soak, 10,000 frames per build, random commits every 20 to 80 frames with bad-profile commits (target: none lost, duplicated or mismatched) | passed on both builds: Inline 252 commits, 3,223,511 cycles; Offload 247 commits, 3,478,424 cycles; run on the tree before the storage changes of the decoder core and the job path | make soak |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
-| Formal proofs | reference counts, validation, per-ring completion order, sorter output, Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12) and packet end within 5 cycles of its result (depth 3) at small sizes | make formal |
-| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 by the cycle watchdog), 6 proved equivalent (M025 with eqy, five with SymbiYosys miters), none waived | .ci/run (mutants.py run, prove.py) |
-| Line and branch coverage of rtl/ | 99.5% of line points and 98.9% of branch points after 14 exclusions; 144 of 146 cover points hit, two listed as known misses | make coverage |
-| CI steps, clean clone, 8 cores shared with a second make test | lint 115 s, elab 332 s, test 1,722 s, coverage 4 s, formal 199 s, mutants 160 s, mutant proofs 244 s; 2,782 s in all (the run predates the fix of the cover point list, and its coverage step failed on it) | .ci/run |
+| Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record written within 36 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
+| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1), none waived | .ci/run (mutants.py run, prove.py) |
+| Line and branch coverage of rtl/ | 99.5% of line points (1,458 of 1,465) and 99.0% of branch points (2,078 of 2,100) after the listed exclusions; 150 of 151 cover points hit, the full VN order queue listed as a known miss | make coverage |
+| CI steps, clean clone, 8 cores shared with the two 10,000-frame soaks, gate-level checks and a layout | lint 115 s, elab 321 s, test 2,494 s, coverage 3 s, formal 213 s, mutants 278 s, mutant proofs 224 s; 3,653 s in all (the run predates the last change of the code-change measurement and the known-failure list) | .ci/run |
 
 Synthesis results before placement, ASAP7 slow corner, 480 MHz (period 2,083 ps), with
 30% of the period on every port. Each was measured by `make synth UNIT=<unit>`.
@@ -164,30 +174,58 @@ Synthesis results before placement, ASAP7 slow corner, 480 MHz (period 2,083 ps)
 | spb_fb_rows | 7,569 | 964 | +1,029 | not run |
 | spb_fb_out | 17,178 | 2,368 | +240 | not run |
 | spb_ecn | 45,412 | 6,175 | +942 | not run |
-| spb_former_lane | 8,339 | 1,210 | +1,027 | routed: +636 setup, +21 hold, 0 DRC (make pnr) |
+| spb_former_lane | 8,339 | 1,210 | +1,027 | routed: +636 setup, +21 hold, 0 DRC |
 | spb_sym_former | 119,248 | 16,809 | +999 | not run |
-| spb_gf_perm | 8,281 | 1,170 | +682 | not run |
+| spb_gf_perm | 8,281 | 1,170 | +682 | routed, 9,872 cells, 1,319 um2: setup +332 (slow) and +740 (fast), hold +20 (slow) and +47 (fast), 0 DRC |
 | spb_vn_engine | 17,809 | 2,421 | +1,111 | not run |
 | spb_vn_unit | 102,152 | 14,125 | +622 | not run |
-| spb_decision | 16,361 | 2,414 | +1,189 | not run |
+| spb_decision | 16,361 | 2,414 | +1,189 | routing not finished in 90 min |
 | spb_dec_hold | 828 | 83 + 16 fakeregfile_128x64 | +556 | not run |
-| spb_layer_retire | 7,039 | 901 | +343 | not run |
+| spb_layer_sched (whole, 8 frames) | 301,140 | 42,140 + 28 fakeregfile_128x64 | -117 (register to register +820) | not run |
+| spb_layer_retire | 7,376 | 944 | +601 | not run |
 | spb_layer_issue | 68,459 | 9,443 | +242 | not run |
 | spb_edge_fetch | 21,919 | 3,068 | +910 | not run |
 | spb_c2v_write | 8,825 | 847 | +309 | not run |
-| spb_former_write | 45,294 | 6,274 | +250 | not run |
-| spb_dec_buf | 162,172 | 23,875 | +460 | not run |
+| spb_former_write | 1,545 | 2 fakeregfile_128x64 in macros | +410 | not run |
+| spb_dec_buf | 6,426 | 670 + 2,247 in macros (8 fakeregfile_128x64) | +1,053 | not run |
+| spb_frame_table | 12,286 | 1,677 | +718 | not run |
+| spb_page_alloc | 1,827 | 222 | +1,165 | not run |
 | spb_msg_mem | 255,811 | 32,736 + 89,376 in macros | +569 | not run |
-| spb_profile_mgr | 132,459 | 15,046 + 90,429 in macros | +247 | not run |
-| spb_regs | 1,006 | 146 | +560 | routed: +421 setup, +11 hold, 0 DRC (make pnr) |
-| spb_dma | 22,745 | 3,093 + 2,013 in macros | +623 | not run |
+| spb_profile_mgr | 94,109 | 10,210 + 92,115 in macros | +201 | not run |
+| spb_prof_etab | 60,674 | 5,637 + 89,376 in macros | +397 | not run |
+| spb_prof_validate | 12,274 | 1,677 + 2,739 in macros | +742 | not run |
+| spb_prof_scan | 7,933 | 1,101 + 1,685 in macros | +444 | not run |
+| spb_regs | 1,006 | 146 | +560 | routed: +421 setup, +11 hold, 0 DRC |
+| spb_dma | 23,289 | 3,187 + 2,013 in macros | +501 | hold repair stops at the buffer limit |
 | spb_ring_fe | 31,982 | 4,166 | +129 | not run |
 | spb_burst_fe | 6,259 | 935 + 1,445 in macros | +542 | not run |
 | spb_encoder | 100,524 | 13,420 + 7,885 in macros | +842 | not run |
 
-The figures of spb_vn_engine, spb_vn_unit, spb_decision, spb_msg_mem, spb_encoder,
-spb_former_lane and spb_regs were measured before this release's changes to other units
-and their own RTL is unchanged apart from layout.
+Layouts were run by `make pnr UNIT=<unit>`, with setup and hold at the slow and fast
+corners. The rows of spb_layer_sched, spb_dec_buf, spb_frame_table, spb_page_alloc,
+spb_dma and the profile manager were synthesized from the released RTL, spb_former_write
+and spb_layer_retire with four frames, and the others before this release's last changes
+(eight frames, the message address add of spb_c2v_write). Those changes reach the other
+units only through package widths, apart from spb_c2v_write.
+
+`make xcheck` synthesizes the units below, starts every flop at X in Icarus and checks
+that every listed control output is known after reset. All ten pass; `make netlist`
+compared the netlists of spb_offload_cpl and spb_dma with their RTL over 3,000 cycles of
+random stimulus without a mismatch, before the last change to spb_dma (its read beat
+register).
+
+| Unit | Cells | Icarus, 68 cycles from X |
+| --- | --- | --- |
+| spb_regs | 1,006 | 0.3 s |
+| spb_offload_cpl | 13,005 | 2.1 s |
+| spb_ring_cq | 27,005 | 5.0 s |
+| spb_dma | 23,289 | 5.4 s |
+| spb_ring_fe | 31,982 | 3.5 s |
+| spb_burst_fe | 6,259 | 0.6 s |
+| spb_job_router | 21,187 | 2.1 s |
+| spb_inline_io | 25,168 | 2.6 s |
+| spb_offload_io | 81,063 | 9.2 s |
+| spb_ctrl | 96,566 | 18.8 s |
 
 ## Implementation
 
@@ -209,22 +247,21 @@ with their failure messages and do not fail `make test`.
 
 | Item | Reason |
 | --- | --- |
-| Code-change target missed at the tops (code_switch_behind_gf256_*, code_switch_random_*, dec_core_code_switch_long) | The core holds four frames, and a finished frame keeps its frame identifier and pages until its output leaves in job order, so a job behind a long GF(256) frame waits to stage. The fix needs more frame identifiers (a wider frame field of the 64-bit edge tag) or a result store between the frame table and the output stage. |
-| Frame pairs above 32 pages cannot overlap | Design review R14; the second frame waits for the first frame's output. |
-| Full-design synthesis not run; spb_layer_sched does not finish synthesis | About 60 Kbit of register arrays remain in the scheduler: the decision buffers (4 frames x 8 banks x 128 x 8), the lane-queue head registers and the inverse tables. The decision buffer needs write combining to go into a RAM, because the former writes columns out of order. |
-| Column weights kept as a per-slot copy | Now in a 1R1W RAM without the wide shifter; carrying them with the edge word needs 16 more bits in every edge-table word. |
-| Profile manager storage in flops | spb_prof_scan bitmaps, spb_prof_etab read selects and the 16 headers stay in flops (132,459 cells). |
+| A job can wait for message pages while the other slot's frame issues alone | The code-change tests count idle cycles at the check node array only while no frame issues layers. When the frames decoding and staged ahead hold the message memory, the next frame waits for pages and the array idles between the remaining frame's layers (94 such cycles in code_switch_random_offload), which the tests do not count. |
+| Frame pairs above 32 pages cannot overlap | Design review R14; the second frame stages when the first finishes decoding (dec_core_large_pair_wait). Pages return out of job order, so free pages can also split into short runs that hold back a large frame; this was not measured on its own. |
+| spb_layer_sched misses timing by 117 ps; full-design synthesis not run | The path from the C2V tag input to the message memory write outputs runs through the frame select and base add of spb_c2v_write and gets 40% of the period under the port constraints (register to register +820 ps). With four frames it missed by 11 ps after two attempts; eight frames lengthen the frame select. A register stage on the C2V write port would close it. Neither top has been synthesized whole. |
+| Column weights kept as a per-slot copy | An edge-table entry uses all 32 bits (link, layer and row ends, coefficient, column); carrying the 2-bit weight code needs 16 more bits per edge-table word. |
+| Profile manager edge-table selects and copy headers in flops | spb_prof_etab (60,674 of the profile manager's 94,109 cells) keeps five 256-bit 16:1 read selects, because merging the validation and EDGE_DATA channels would lengthen EDGE_DATA wait states past the specified four cycles. The 16 copy headers answer register reads without wait states. Validation takes 800 to 1,400 cycles longer than before its per-column RAM. |
 | FB unit stores take 320 fakeregfile_128x64 macros | Each row owns fixed regions in five banks; a slot table would save about 17% of the macro area. |
-| Acceptance of an Inline burst header has no skid register | TREADY comes from registers only and the header lookup takes one cycle, so acceptance takes two cycles per job. |
-| Completion record writes and HARQ streams are one at a time | Measured within the throughput target (a record write takes 208 cycles at a 200-cycle latency); the HARQ lock wait path was removed because streams are serialized. |
+| Completion record writes and HARQ streams are one at a time | Measured within the throughput target (a record write takes 206 cycles at a 200-cycle latency); the HARQ lock wait path was removed because streams are serialized. |
 | Weight-4 columns lose about 0.7 dB against BP | Algorithm, Section 10: the max-log arithmetic has no correction of the listed costs, and the offset cannot recover it (a float min-sum decoder shows the same loss). |
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
-| Soak figures predate this release's RTL changes | The 10,000-frame soaks ran before the storage changes of the decoder core and the job path; the short soaks of make test pass on this release. |
-| Mutants M013, M020 and M027 proved by SymbiYosys miters | eqy cannot take the input assumptions of M013 and M020 or match the reset value of M027; M020 still assumes an empty pipeline at start. |
-| No progress bound on the Offload completion queue | The bounded progress proofs cover the Inline sequencer and the output packet stage. |
-| Netlist simulation, start-from-X check and layout of most units not run | Needs full-design synthesis and fakeram simulation models. |
-| CI over its half-hour aim | The last run took 2,782 s (46 min) on a machine shared with a second make test; make test dominates (1,722 s), with its coverage-instrumented models and the long throughput and code-change tests at the tops. |
-| Two cover points not hit: a full VN order queue and a full burst buffer | No test of the list fills them; dv/coverage/cover_points.txt lists them as known misses, which make coverage reports without failing. |
-| Sorter proof not run with costs that reach saturation | The sorter proof keeps its small cost range. |
+| Layout of most units not run | See Implementation. spb_dma stops in hold repair at the buffer limit (1,773 endpoints, worst -80 ps after clock tree synthesis) after two attempts: every input carries a minimum delay of 5% of the period against the unit's own clock insertion delay. spb_decision did not finish detailed routing within 90 minutes on a shared machine. |
+| Full top not simulated as a netlist | make netlist and make xcheck run units only; a flat top of about 4.5 million cells would need about 2.5 hours of synthesis and about 50 GB to compile in Icarus. The control-output lists of dv/netlist/units.txt are written by hand, and the netlist comparison uses random stimulus. |
+| Read data of the RAM wrappers is not held with macros (ram_macros_hold) | The wrappers promise read data only in the cycle after the read (Microarchitecture, Section 4); the register arrays hold it, the macro models do not. The top-level tests on the macro models pass. |
+| VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
+| Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
+| Formal bounds at small settings | The completion-queue progress bound is proved with write responses at most one cycle late (simulation checks the stall-based form at any latency); the sorter saturation proof runs at GF(64) with n_m = 8. |
+| CI over its half-hour aim | The last run took 3,653 s (61 min) on a machine shared with two soaks and gate-level checks. make test dominates (2,494 s): the two top builds take about 15 minutes each under that load, and the two random-structure throughput tests (about 1,250 s each) and the random code-change tests (about 1,100 s each) follow them on the critical path. A replay of the measured test times with eight workers gives about 2,010 s for make test. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
-| Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists and the testbench instance connections. |
+| Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers and the environment of the two completion-queue proofs. |
