@@ -156,7 +156,7 @@ named.
 | Completion record write at a 200-cycle memory latency | 205.6 cycles from AW to B, 1,056.5 cycles per job | make test (dma_record_latency_offload) |
 | FB unit row interval, degree 4, B = 2.n_m | n_m cycles | make test (fb_unit_interval) |
 | Former staging, test code / GF(256) N = 512 n_m = 32 | 573 / 2,141 cycles, 544 / 2,112 back to back | make test (sym_former_staging) |
-| Reconfiguration soak, 10,000 frames per build, random commits every 20 to 80 frames with bad-profile commits (target: none lost, duplicated or mismatched) | passed on both builds: Inline 252 commits, 3,223,511 cycles; Offload 247 commits, 3,478,424 cycles; run on the tree before the storage changes of the decoder core and the job path | make soak |
+| Reconfiguration soak, 10,000 frames per build, random commits every 20 to 80 frames with bad-profile commits (target: none lost, duplicated or mismatched) | passed on both builds with this release's RTL: Offload 248 commits (11 bad), 2,963,757 cycles; Inline 248 commits (15 bad), 3,413,425 cycles; every converged frame and encoder output satisfies H | make soak |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
 | Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record written within 36 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
@@ -170,7 +170,7 @@ Synthesis results before placement, ASAP7 slow corner, 480 MHz (period 2,083 ps)
 | Unit | Cells | Area (um2) | Worst setup slack (ps) | Layout |
 | --- | --- | --- | --- | --- |
 | spb_fb_unit (whole, 6 check engines) | 308,939 | 41,913 + 40 fakeregfile_128x64 | +324 | not run |
-| spb_fb_pick | 2,888 | 313 | +100 | not run |
+| spb_fb_pick | 2,888 | 313 | +100 | routed, 3,394 cells, 351 um2: setup +30 (slow) and +454 (fast), hold +8 (slow) and +46 (fast), 0 DRC |
 | spb_fb_rows | 7,569 | 964 | +1,029 | not run |
 | spb_fb_out | 17,178 | 2,368 | +240 | not run |
 | spb_ecn | 45,412 | 6,175 | +942 | not run |
@@ -206,7 +206,9 @@ corners. The rows of spb_layer_sched, spb_dec_buf, spb_frame_table, spb_page_all
 spb_dma and the profile manager were synthesized from the released RTL, spb_former_write
 and spb_layer_retire with four frames, and the others before this release's last changes
 (eight frames, the message address add of spb_c2v_write). Those changes reach the other
-units only through package widths, apart from spb_c2v_write.
+units only through package widths, apart from spb_c2v_write. spb_gf_perm and spb_fb_pick
+were laid out before the package change to eight frames, which moves the fields of the
+edge tag but keeps its width.
 
 `make xcheck` synthesizes the units below, starts every flop at X in Icarus and checks
 that every listed control output is known after reset. All ten pass; `make netlist`
