@@ -35,6 +35,12 @@ if ! python3 rtl/spb_fb_sched_rom.py --check; then
   status=1
 fi
 
+# Register header
+if ! python3 dv/scripts/check_regs_header.py; then
+  echo "lint: sw/spb_regs.h differs from the Interface Specification"
+  status=1
+fi
+
 # Waiver reasons
 # Every lint_off needs a comment on the line itself or in the comment block
 # directly above it.
