@@ -63,7 +63,9 @@ def keyed(text):
 # Field
 # -----------------------------------------------------------------------------
 def check_field(m, poly):
-    field = galois.GF(2**m, irreducible_poly=poly)
+    # Pure Python arithmetic, because a compiled field class per polynomial
+    # takes seconds to build
+    field = galois.GF(2**m, irreducible_poly=poly, compile="python-calculate")
     q = 2**m
     lines = cli("gf", m, hex(poly)).splitlines()
     if lines[0] != "primitive 1":
@@ -77,10 +79,16 @@ def check_field(m, poly):
     if inverse != [int(x) for x in np.reciprocal(field(np.arange(1, q)))]:
         fail(f"gf {m} {poly:#x}: inverses differ from galois")
 
+
+# The tables of every primitive polynomial, since a profile may name any of them
+def check_fields(m):
     model = sorted(int(x, 16) for x in cli("prim", m).split())
     reference = sorted(int(p) for p in galois.primitive_polys(2, m))
     if model != reference:
         fail(f"gf {m}: primitive polynomials differ, model {model}, galois {reference}")
+    for poly in reference:
+        check_field(m, poly)
+    return len(reference)
 
 
 # -----------------------------------------------------------------------------
@@ -158,8 +166,8 @@ def main():
         print("FAIL model_vs_galois: model_cli build failed")
         return 1
     try:
-        check_field(6, 0x43)
-        check_field(8, 0x11D)
+        fields = check_fields(6) + check_fields(8)
+        print(f"model_vs_galois: tables of {fields} primitive polynomials checked")
         profiles = sorted(CASES.glob("*.prof"))
         if not profiles:
             fail(f"model_vs_galois: no profiles in {CASES.relative_to(ROOT)}")

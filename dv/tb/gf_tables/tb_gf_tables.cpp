@@ -137,6 +137,17 @@ int main(int argc, char** argv) {
   }
   if (primitive64 != 6) tb::fail(test_name, "model finds " + std::to_string(primitive64) + " primitive GF(64) polynomials");
 
+  // Every primitive polynomial of GF(256) from the model
+  int primitive256 = 0;
+  for (int poly = 0x101; poly < 0x200; poly += 2) {
+    if (spb::Gf(8, poly).primitive()) {
+      fields.push_back({8, poly, true});
+      ++primitive256;
+    }
+  }
+  if (primitive256 != 16)
+    tb::fail(test_name, "model finds " + std::to_string(primitive256) + " primitive GF(256) polynomials");
+
   // Both fields interleaved in random order
   std::shuffle(fields.begin(), fields.end(), rng);
   int builds = 0;
