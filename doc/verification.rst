@@ -1,0 +1,426 @@
+=====================================
+Sprayberry-NBLDPC Verification
+=====================================
+
+The block is verified against a transaction-level C++ model (dv/model) written from the
+Interface Specification and the Decoding Algorithm. The Verilator harness drives both
+tops through their ports, predicts every completion record, output buffer, HARQ buffer
+and output packet with the model, and fails a test on the first difference. Unit
+testbenches check the hardest units against the same model. Bound checkers carry the
+handshake, queue and message assertions. galois checks the field tables of the model,
+every encoder output and the codeword of every converged frame against H, and a NumPy
+q-ary belief propagation decoder is the floating-point reference.
+
+This document traces every feature, target and rule that a user of the block can check
+to the test or make target that shows it. Test names refer to the test list of
+``make test``.
+
+1. Status Terms
+===============
+
+Each requirement below carries one of the statuses in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Status
+     - Meaning
+   * - passes
+     - The named tests check the requirement as stated, and they pass in ``make test``.
+   * - partly
+     - The named tests pass, but they check part of the requirement only. The note says
+       which part is not checked.
+   * - outside CI
+     - Measured by a make target that ``make test`` does not run. The figure is the one
+       of the last run of that target.
+   * - listed miss
+     - A test fails and is listed in the known failures, or a target is missed. The
+       README lists it as a known issue with its best figure.
+   * - not tested
+     - No test or run checks the requirement.
+
+The statuses follow the tests' code and the figures of the README, Measured Results,
+and were not taken from the RTL.
+
+2. Features
+===========
+
+The features of the block and the tests that show them are listed below. Every top-level
+test compares each result with the model bit for bit (Section 3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 38 18
+
+   * - Requirement
+     - Specified in
+     - Test or target
+     - Status
+   * - GF(64) and GF(256) codes with N.m up to 4,096 bits, loaded at run time
+     - Interface Specification, Sections 2.1 and 2.2
+     - e2e_small64, e2e_gf256, e2e_large_frames (GF(64), N = 682, n_m = 32, column
+       weight 4) and core_largest_frame_offload (2,728 edges); code_switch_random adds a
+       second GF(256) polynomial
+     - passes
+   * - Header ranges and edge-table rules (column weight 1 to 4, row weight 2 to 12, up to
+       eight rows per layer, 2,728 edges)
+     - Interface Specification, Sections 2.1, 2.2 and 2.5
+     - pm_rules, pm_rules_random and pm_codes_random check every rule and its cause against
+       the model; e2e_bad_profile at the tops
+     - passes
+   * - Decoder settings n_m 8 to 32, budget n_m to 2.n_m, offset 0 to 127, iteration limit
+       1 to 63
+     - Interface Specification, Section 2.1
+     - At the tops n_m of 8, 12, 16, 20, 24 and 32 (code_switch_random, soak, e2e),
+       iteration limits up to 63 (corner_commit_mid_frame), offsets 0 to 6. The engine
+       testbenches cover odd n_m (vn_engine_nm9_gf256) and offset 127 (vn_engine tests)
+     - partly: offsets above 6 only in unit testbenches
+   * - Loading, validation and atomic commit with reference counts per copy
+     - Interface Specification, Section 2.4
+     - profile_load, commit_refusals, pm_commit_race, pm_refcount, pm_shadow_free,
+       pm_random_a to pm_random_c; refcount.sby in make formal
+     - passes
+   * - Rate-compatible puncturing by redundancy version
+     - Decoding Algorithm, Sections 8 and 9
+     - e2e tests with random RVs on profiles with P(RV) of M/2, M/4 and M/8;
+       corner_max_punct (P = M - 1); e2e_encode (punctured codewords)
+     - passes
+   * - Saturating HARQ combining, on chip (Inline) and in system memory (Offload)
+     - Decoding Algorithm, Section 2.1; Interface Specification, Section 5.3
+     - harq_combine, harq_lock_one_process, harq_identity; e2e retransmissions with the
+       Offload HARQ buffers compared byte for byte; corner_harq_saturation
+     - passes
+   * - Offload: encoder and decoder, four descriptor rings with priorities, 128-bit AXI4
+       manager, completion records
+     - Interface Specification, Section 4
+     - e2e_*_offload, e2e_encode_offload, rings_priority_offload, ring_arbitration,
+       ring_mixed, rings_cq_full_offload, ring_cq_rebase_offload
+     - passes
+   * - Inline: 64-bit AXI4-Stream bursts with the TUSER header and backpressure, one
+       output packet per job, 16 HARQ processes
+     - Interface Specification, Section 5
+     - e2e_*_inline, burst_length_inline, burst_fe_parse, burst_fe_backpressure,
+       burst_fe_full, harq_mixed (16 processes)
+     - passes
+   * - APB4 registers and one interrupt
+     - Interface Specification, Section 3
+     - reg_reset_values (every word of the 4 KB window), reg_rw, pm_w1c, pm_global; the
+       register header is compared with Sections 2 to 6 by make lint
+     - passes
+   * - Statuses CONVERGED, FAILED, ABORTED and BAD_PROFILE with iteration count and cause
+     - Interface Specification, Section 6
+     - e2e_noisy (converged and failed), abort_top, axi_errors_offload,
+       burst_length_inline, e2e_bad_profile, e2e_uncommitted
+     - passes
+   * - Software abort at every stage
+     - Interface Specification, Section 5.4
+     - abort_top (before decoding, while decoding, in the HARQ write-back, after
+       completion, while the result is under way), harq_abort, harq_late_abort,
+       ring_abort, ring_late_aborts, dec_core_abort
+     - passes
+   * - About 100 Mbit/s of decoded information at 10 iterations
+     - Section 5 below
+     - Follows from throughput_testcode (768 information bits per 3,301.4 cycles, 111.7
+       Mbit/s at 480 MHz)
+     - partly: the full design has not been timed at 480 MHz (Section 7)
+
+3. Outputs and Invariants
+=========================
+
+The invariants of the statement of work and their checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 38 18
+
+   * - Requirement
+     - Specified in
+     - Test or target
+     - Status
+   * - Decoder outputs and iteration counts equal the fixed-point model bit for bit
+     - Decoding Algorithm, Sections 3 to 7
+     - Every top-level test: the scoreboard predicts each record, packet, output buffer
+       and HARQ buffer with the model. The dec_core, vn, ecn, fb_unit, decision,
+       syndrome and sym_former testbenches compare each message
+     - passes
+   * - Every message holds n_m distinct symbols in order of cost, with a compensation
+       value no smaller than the last cost
+     - Decoding Algorithm, Section 2.2
+     - Bound checkers on the VN engine and the check engine inputs and outputs in both
+       tops and their testbenches; sorter.sby in make formal (n_m = 8, GF(64))
+     - passes
+   * - A converged frame satisfies every row over GF(2^m), and so does every encoder
+       output
+     - Decoding Algorithm, Sections 6.3 and 8
+     - h_check.py (galois) at the end of every top-level test; codes_selftest and
+       model_vs_galois for the reference encoder
+     - partly: a decode returns only its information bits, so the check takes the
+       model's codeword once the design's bits have matched it
+   * - A referenced copy is never overwritten, and a commit takes effect at the next
+       accepted job
+     - Interface Specification, Section 2.4
+     - pm_commit_race, pm_r2_back_to_back_commit, commit_refusals,
+       corner_commit_mid_frame; refcount.sby
+     - passes
+   * - Every accepted job completes exactly once, in order per queue, with a status
+     - Interface Specification, Sections 4.2 and 5.2
+     - The scoreboard fails on a record or packet with no job outstanding and on any
+       job left at the end; ACCEPTED and COMPLETED are compared; soak and soak_bad;
+       ring_cq.sby, inline_seq.sby and out_packet.sby in make formal
+     - passes
+
+4. Units
+========
+
+The unit requirements of the statement of work are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 38 18
+
+   * - Requirement
+     - Specified in
+     - Test or target
+     - Status
+   * - Eight slots, each with a shadow and an active copy
+     - Interface Specification, Section 2
+     - pm_* tests, profile_load
+     - passes
+   * - Four rings with priorities, one completion queue each
+     - Interface Specification, Sections 4.2 and 4.3
+     - rings_priority_offload, ring_arbitration, ring_full_cq, ring_cpl_error,
+       rings_cq_full_offload
+     - passes
+   * - Burst header parser with backpressure
+     - Interface Specification, Section 5.1
+     - burst_fe_backpressure, burst_fe_full, burst_length_inline
+     - passes
+   * - DMA: eight reads in flight
+     - Microarchitecture, Section 6
+     - dma_reads_in_flight (unit) and dma_reads_in_flight_offload (8 at a 400-cycle
+       latency)
+     - passes
+   * - DMA: LLR buffers at any byte address
+     - Interface Specification, Section 4.1
+     - dma_align, dma_4k; every Offload top-level job places its input at a random byte
+       offset
+     - passes
+   * - DMA: ordered write-back, records after their data
+     - Interface Specification, Section 4.2
+     - The harness fails a record written before the responses of its job's output and
+       HARQ writes; ring_mixed
+     - passes
+   * - DMA: error responses without a hang
+     - Interface Specification, Section 4.4
+     - dma_errors, ring_desc_error, ring_cpl_error, ring_data_errors,
+       ring_harq_read_error, ring_encode_read_error, axi_errors_offload
+     - passes
+   * - Depuncturing in k-SR order
+     - Interface Specification, Section 2.1; Decoding Algorithm, Section 9
+     - rate_rec_mixed and the e2e tests check depuncturing by column order against the
+       model. codes_selftest checks that every redundancy version of the test codes
+       punctures 1-step recoverable columns and that the first P parity columns are
+       k-step recoverable for every P up to M - 1
+     - passes
+   * - Write-back of the combined HARQ buffer
+     - Interface Specification, Section 5.3
+     - Offload HARQ buffers compared byte for byte after every job; harq_* tests (Inline)
+     - passes
+   * - Symbol former and truncation, both fields, erased symbols
+     - Decoding Algorithm, Section 3
+     - sym_former_* tests, sym_former_staging (573 and 2,141 cycles)
+     - passes
+   * - GF permutation from tables of the profile's polynomial
+     - Decoding Algorithm, Section 5.1
+     - gf_perm_exhaustive; gf_tables_all and gf_tables_backpressure build the tables of
+       all 6 GF(64) and 16 GF(256) primitive polynomials against the model, and
+       model_vs_galois checks the model's tables of the same polynomials with galois
+     - passes
+   * - Check node array: eight FB units, a new row every n_m cycles for any budget up to
+       2.n_m
+     - Decoding Algorithm, Section 5; Microarchitecture, Section 2.6
+     - ecn_interval, ecn_interval_gf64, fb_unit_interval, fb_unit_* tests
+     - passes
+   * - Variable node unit with offset and re-truncation
+     - Decoding Algorithm, Section 4
+     - vn_engine_* and vn_unit_* tests
+     - passes
+   * - Layered schedule with two frames, hazards stalled and never read stale
+     - Microarchitecture, Section 2.4
+     - dec_core_r5 (irregular profile) with the pending-write checker on the scheduler,
+       dec_core_squash_converged, dec_core_* tests
+     - passes
+   * - About 1.3 Mbit of banked message memory
+     - Microarchitecture, Section 4
+     - 2.1 Mbit by design, because one frame of the largest profile needs 1.75 Mbit
+     - listed miss (larger, with reason)
+   * - Per-layer syndrome, early stop, hard decision and packing
+     - Decoding Algorithm, Section 6
+     - syndrome_*, decision_* tests; iteration counts of every e2e test
+     - passes
+   * - Encoder solving one parity column per cycle
+     - Microarchitecture, Section 5
+     - encoder_cases, encoder_random, encoder_large, encoder_cycles; e2e_encode_offload
+     - passes
+
+5. Targets
+==========
+
+The four targets of the statement of work are given below with their limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 22 18
+
+   * - Target
+     - Test or target
+     - Figure
+     - Status
+   * - Test code (GF(64), N = 256, rate 1/2, column weight 2, row weight 4, n_m = 16,
+       10 iterations) at most 3,600 cycles per codeword back to back
+     - throughput_testcode_offload (200-cycle memory), throughput_testcode_inline
+     - 3,301.4 and 3,301.5 cycles
+     - passes
+   * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
+       check node array idle for at most 64 cycles
+     - dec_core_code_switch, dec_core_code_switch_long, code_switch_behind_gf256_offload,
+       code_switch_behind_gf256_inline, code_switch_random_inline,
+       code_switch_random_offload
+     - 42 cycles in the core; 1,887 cycles in code_switch_random_offload
+     - listed miss. The top-level tests count idle cycles only while no frame issues
+       layers, so gaps between the layers of a frame that issues alone while the next
+       one waits for pages are not counted
+   * - 10,000 frames with random commits every 20 to 80 frames, none lost, duplicated or
+       mismatched
+     - make soak (soak_offload and soak_inline at 10,000 frames); 200 and 100 frames in
+       make test
+     - passed on both builds
+     - outside CI. The soak codes are short (N of 16 to 32) with n_m 8 or 12
+   * - Fixed-point model within 0.4 dB of floating-point q-ary BP at FER 10^-2, BPSK over
+       AWGN, 5,000 frames per point
+     - make accuracy; accuracy_quick (one point, 300 frames) in make test
+     - 0.350 dB (interval 0.268 to 0.435)
+     - outside CI. The interval reaches past 0.4 dB
+
+6. Corner Cases and Resets
+==========================
+
+The corner cases of the statement of work and the reset rules are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 42 18
+
+   * - Case
+     - Test
+     - Status
+   * - The step budget runs out with fewer than n_m distinct symbols
+     - corner_budget_short (both tops), ecn_budget_short, fb_unit_budget_short
+     - passes
+   * - A commit lands while the old profile's last frame is mid-iteration
+     - corner_commit_mid_frame (both tops)
+     - passes
+   * - A frame at the maximum puncturing rate with every punctured symbol erased
+     - corner_max_punct (both tops)
+     - passes
+   * - HARQ combining saturates over repeated retransmissions
+     - corner_harq_saturation (both tops)
+     - passes
+   * - A job is aborted during DMA write-back
+     - abort_top_offload (HARQ write-back with responses held); harq_abort and
+       ring_abort in the unit testbenches. An abort during the output write of an
+       Offload job is tested only after its status is fixed
+     - passes
+   * - No port accepts a transfer while in reset
+     - reset_first_cycle (both tops)
+     - passes
+   * - Reset in mid-traffic, and an access in the first cycle after reset
+     - reset_traffic, reset_first_access (both tops); pm_reset_mid_validation
+     - passes
+   * - Block reset without cutting an AXI transfer (CTRL.ENABLE and STATUS.IDLE)
+     - dma_idle_offload
+     - passes
+
+The simultaneous requests of the Interface Specification, Section 8, are covered as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 42 18
+
+   * - Requests
+     - Test
+     - Status
+   * - COMMIT completes and a job is accepted on the slot
+     - pm_commit_race
+     - passes
+   * - Job accepted and released on one copy
+     - pm_refcount
+     - passes
+   * - Shadow count reaches zero and a write, VALIDATE or COMMIT
+     - pm_shadow_free, pm_random_a to pm_random_c (random timing against the slot model)
+     - partly: no directed case places the two in one cycle
+   * - APB access to a slot during its validation, COMMIT of another slot, two validations
+     - pm_refuse, pm_serial_validation
+     - passes
+   * - Abort and the job's completion
+     - abort_top, harq_late_abort, ring_late_aborts
+     - passes
+   * - Two jobs on one HARQ process
+     - harq_lock_one_process, ring_harq_one_process, abort_top
+     - passes
+   * - IRQ cause event and its W1C clear
+     - pm_w1c
+     - passes
+   * - SQ_TAIL write and descriptor fetch, CQ_HEAD write and record write
+     - ring_mixed and ring_full_cq under random traffic
+     - partly: no directed case places the two in one cycle
+   * - Ring ENABLE cleared with a record ready
+     - ring_cq_rebase_offload
+     - passes
+   * - Completion write error on one ring
+     - ring_cpl_error, axi_errors_offload
+     - passes
+
+7. Sign-off
+===========
+
+The sign-off runs and their status are listed below. The figures are those of the
+README, Measured Results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Run
+     - Result
+     - Status
+   * - make lint, make elab
+     - Clean on both builds
+     - passes
+   * - make coverage (90% of lines and branches, every cover point)
+     - 99.5% of lines, 99.0% of branches, 150 of 151 cover points (the full VN order
+       queue is a known miss)
+     - partly
+   * - make formal at small sizes
+     - 20 checks, every proof complete
+     - passes
+   * - 30 mutants
+     - 24 caught, 6 proved equivalent, none waived
+     - passes
+   * - CI within half an hour
+     - 3,653 s on a shared machine
+     - listed miss
+   * - make synth of the full design at 480 MHz
+     - Units only. spb_layer_sched misses by 117 ps, neither top synthesized whole
+     - listed miss
+   * - make pnr at both corners, every net routed, no DRC
+     - Five units laid out, spb_dma stops in hold repair, the others not run
+     - listed miss
+   * - Synthesized netlist passes one top-level test
+     - Not run. make netlist compares two units with their RTL
+     - not tested
+   * - Netlist started from X leaves reset with every control output known
+     - make xcheck on ten units, not on a top
+     - partly
