@@ -6,8 +6,8 @@ The decoder runs the low-memory extended min-sum (EMS) algorithm of *Low-Complex
 Low-Memory EMS Algorithm for Non-Binary LDPC Codes* (Voicila, Declercq, Verdier,
 Fossorier, Urard) on a layered schedule. This document defines every operation to the
 bit, so that the fixed-point C++ model and the RTL give identical messages, decisions,
-statuses and iteration counts. The field, message and profile formats seen at the
-registers are defined in the interface specification.
+statuses and iteration counts. The profile format and the registers are defined in the
+Interface Specification, Sections 2 and 3.
 
 1. Field and Symbols
 ====================
@@ -298,7 +298,8 @@ itself, and the interval is printed beside it.
 ------------
 
 The table below gives the crossings of both seed families over 5,000 frames per point,
-with their intervals.
+with their intervals. `make accuracy` runs seed family 2, and `accuracy.py --seed 1`
+selects seed family 1.
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +327,8 @@ The edge-limit profile gf64_n682_w4full (GF(64), N = 682, every column of weight
 every row of weight 8, n_m = 32, B = 64, offset 2) decodes far worse than BP. Its frames
 are random codewords drawn from the null space of H, because the profile is not
 encodable. The table below gives the frame errors of both decoders on the same 100
-frames per point (seed family 2, LLR scale 8).
+frames per point (seed family 2, LLR scale 8). No make target reproduces the figures of
+this section.
 
 .. list-table::
    :header-rows: 1

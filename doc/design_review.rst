@@ -40,7 +40,7 @@ The findings and their status are listed below.
      - A retransmission's HARQ read overtakes the previous job's write-back on AXI and combines stale data.
      - high
      - Per-process lock from the first buffer access until write-back and read by the former, or invalidation.
-     - harq_lock_one_process and ring_harq_one_process. Buffer streams are serialized, so the order holds by construction.
+     - harq_lock_one_process and ring_harq_one_process; at the tops abort_top (an abort in the HARQ write-back, then a retransmission on the process) and corner_harq_saturation (six transmissions on one process).
    * - R5
      - After a long layer, four short layers retire first and the layer at distance 5 reads a stale message.
      - high
@@ -95,7 +95,7 @@ The findings and their status are listed below.
      - Full-length GF(64) codes of column weight 4 need 2,728 edges, 341 table words and 6,820 message words.
      - high
      - E_MAX 2,728, 12-bit links, column weights outside the entry, 384-word edge tables, 8,192-word message memory.
-     - pm_derived_largest (2,728 edges); dec_core_r6 and e2e_large_frames with the largest case files.
+     - pm_derived_largest (2,728 edges); dec_core_largest and core_largest_frame_offload decode a frame of 2,728 edges (27 pages); dec_core_r6 and e2e_large_frames decode frames of up to 2,045 edges.
    * - R16
      - Short codes such as N = 16 over GF(256) cannot be arranged in layers of eight disjoint rows.
      - medium

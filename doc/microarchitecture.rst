@@ -30,11 +30,12 @@ No    Modules                                     Builds       Function
 6     spb_gf_perm, spb_gf_mul                     both         Multiply and divide entry symbols
 7     spb_cn_array, spb_fb_unit, spb_ecn          both         Check node array
 8     spb_vn_unit, spb_vn_engine                  both         Variable node steps
-9     spb_layer_sched, spb_msg_mem, spb_frame     both         Layered schedule, message memory
-      _table, spb_page_alloc, spb_edge_fetch,
-      spb_layer_issue, spb_layer_retire,
-      spb_layer_admit, spb_c2v_write,
-      spb_former_write, spb_dec_hold, spb_dec_buf
+9     spb_layer_sched, spb_msg_mem,               both         Layered schedule, message memory
+      spb_frame_table, spb_page_alloc,
+      spb_edge_fetch, spb_layer_issue,
+      spb_layer_retire, spb_layer_admit,
+      spb_c2v_write, spb_former_write,
+      spb_dec_hold, spb_dec_buf
 10    spb_decision, spb_syndrome, spb_output      both         Decisions, row results, packing
 11    spb_encoder                                 Offload      Encoder
 ====  ==========================================  ===========  ======================================
@@ -153,17 +154,17 @@ iterations.
 =====================================  ==========
 Measure                                Cycles
 =====================================  ==========
-Layer latency, average                 132.1
-Layer latency, maximum                 153
-Codeword interval, average             3,007
+Layer latency, average                 132.2
+Layer latency, maximum                 158
+Codeword interval, average             2,997.1
 =====================================  ==========
 
-For lanes 0 and 7 the average time from issue to the last C2V message is about 108
-cycles. Of these, the reads take about 20 cycles up to the last VN input of a row,
-because the eight lanes contend for the banks of the message memory. The VN step and
-the multiply take 25 cycles, the FB unit 58 to 82 cycles from the last input of a row
-to its last output, and the divide and the C2V write 3 cycles. The decision and the
-row check add about 20 cycles after the last C2V message.
+The same run with the plusarg times=1, which the test list does not set, also reports
+that the VN inputs of a layer arrive over 17.5 cycles on average, because the eight
+lanes contend for the banks of the message memory. An edge takes 92.0 cycles from its
+VN input to its C2V message, and the last C2V message of a layer follows its first VN
+input by 111.5 cycles. The shares of the VN step, the FB unit, the permutations and the
+decision within these figures are not measured.
 
 2.4 Hazards and retirement
 --------------------------
@@ -499,5 +500,6 @@ on AXI, and STATUS.IDLE includes it.
 ``spb_ring_cq`` writes one record at a time, taking the rings with a ready record in
 round robin, and waits for the write response before it starts the next. A record is one
 beat, so a record costs about one write latency of the memory. With 200 cycles of
-latency that is well below the interval of back-to-back test-code jobs, so record
-writes are not pipelined.
+latency a record takes 205.6 cycles from AW to B against a job interval of 1,056.5
+cycles of converging test-code jobs (dma_record_latency_offload), so record writes are
+not pipelined.
