@@ -359,8 +359,9 @@ follows.
      - pm_refcount
      - passes
    * - Shadow count reaches zero and a write, VALIDATE or COMMIT
-     - pm_shadow_free, pm_random_a to pm_random_c (random timing against the slot model)
-     - partly: no directed case places the two in one cycle
+     - pm_release_race (the last release in the completion cycle of each request, then in
+       its setup cycle), pm_shadow_free
+     - passes
    * - APB access to a slot during its validation, COMMIT of another slot, two validations
      - pm_refuse, pm_serial_validation
      - passes

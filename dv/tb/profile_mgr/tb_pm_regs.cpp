@@ -625,6 +625,70 @@ void test_ready_registered(Bench& b) {
 }
 
 // -----------------------------------------------------------------------------
+// Last release of the shadow against a write, VALIDATE or COMMIT
+// -----------------------------------------------------------------------------
+// A request that completes in the cycle of the shadow's last release sees the
+// count before the release and is refused. A request whose setup phase is the
+// cycle of the release completes in the next cycle and is accepted.
+void test_release_race(Bench& b) {
+  auto score = start(b);
+  const spb::Profile prof = load_case("small64.prof");
+  constexpr int kSlot = 4;
+  install(b, kSlot, prof);
+
+  struct Request {
+    const char* name;
+    uint32_t offset;
+    uint32_t data;
+  };
+  const Request requests[] = {
+      {"header write", SPB_SLOT_DECODE, spb::header_regs(prof)[spb::HDR_DECODE]},
+      {"VALIDATE", SPB_SLOT_CMD, SPB_SLOT_CMD_VALIDATE},
+      {"COMMIT", SPB_SLOT_CMD, SPB_SLOT_CMD_COMMIT},
+  };
+  int refused = 0;
+  int accepted = 0;
+  for (const Request& request : requests) {
+    for (const bool in_completion : {true, false}) {
+      // Good shadow held by one job
+      b.load(kSlot, prof);
+      validate(b, kSlot);
+      const Bench::Accept job = b.accept(kSlot);
+      commit(b, kSlot);
+      if (writable(b.slot_status(kSlot))) fail("shadow held by a job is writable");
+
+      // Last release in the completion or the setup cycle of the request
+      const uint32_t addr = SPB_SLOT_ADDR(kSlot, request.offset);
+      bool released = false;
+      b.drive = [&]() {
+        const bool phase = b.top->apb_psel && b.top->apb_paddr == addr && bool(b.top->apb_penable) == in_completion;
+        b.top->rel_valid = phase && !released;
+        b.top->rel_copy = uint8_t(job.copy);
+        if (phase) released = true;
+      };
+      const ApbResult result = b.try_wr(addr, request.data);
+      b.drive = nullptr;
+      b.top->rel_valid = 0;
+      if (!released) fail("%s: release not driven", request.name);
+
+      if (in_completion && !result.err)
+        fail("%s completing in the cycle of the last release was accepted", request.name);
+      if (!in_completion && result.err)
+        fail("%s completing in the cycle after the last release was refused", request.name);
+      if (in_completion)
+        ++refused;
+      else
+        ++accepted;
+      if (!result.err && request.offset == SPB_SLOT_CMD && request.data == SPB_SLOT_CMD_VALIDATE)
+        b.wait_validate(kSlot);
+      b.idle(2);
+    }
+  }
+  note("%d requests refused, %d accepted, %llu APB accesses checked", refused, accepted,
+       (unsigned long long)score->apb_checked);
+}
+
+// -----------------------------------------------------------------------------
 // Shadow free status and interrupt
 // -----------------------------------------------------------------------------
 void test_shadow_free(Bench& b) {

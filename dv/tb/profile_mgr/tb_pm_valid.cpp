@@ -24,6 +24,7 @@ void test_r2(Bench& b);
 void test_refcount(Bench& b);
 void test_ready_registered(Bench& b);
 void test_shadow_free(Bench& b);
+void test_release_race(Bench& b);
 void test_generation(Bench& b);
 
 namespace {
@@ -936,6 +937,7 @@ const std::vector<TestEntry>& tests() {
       {"pm_refcount", test_refcount},
       {"pm_ready_registered", test_ready_registered},
       {"pm_shadow_free", test_shadow_free},
+      {"pm_release_race", test_release_race},
       {"pm_generation", test_generation},
       {"pm_reset_mid", test_reset_mid},
       {"pm_serial", test_serial},
