@@ -114,7 +114,7 @@ The findings and their status are listed below.
    * - R19
      - Output writes and HARQ streams run one request at a time in the Offload sequencer and result path.
      - medium
-     - Measured and kept, because the decoder core sets the pace: back-to-back test-code jobs through the Offload top take 3,291 cycles per codeword with a 200-cycle memory latency and 3,287 with none (target 3,600). The HARQ lock wait path, which serialized streams never use, is removed.
+     - Measured and kept, because the decoder core sets the pace: back-to-back test-code jobs through the Offload top take 3,303 cycles per codeword with a 200-cycle memory latency (target 3,600). The HARQ lock wait path, which serialized streams never use, is removed.
      - offload_slow_memory.
 
 2. Open Points

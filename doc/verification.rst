@@ -60,14 +60,14 @@ test compares each result with the model bit for bit (Section 3).
    * - GF(64) and GF(256) codes with N.m up to 4,096 bits, loaded at run time
      - Interface Specification, Sections 2.1 and 2.2
      - e2e_small64, e2e_gf256, e2e_large_frames (GF(64), N = 682, n_m = 32, column
-       weight 4) and core_largest_frame_offload (2,728 edges); code_switch_random adds a
+       weight 4) and core_largest_frame_offload (2,728 edges). code_switch_random adds a
        second GF(256) polynomial
      - passes
    * - Header ranges and edge-table rules (column weight 1 to 4, row weight 2 to 12, up to
        eight rows per layer, 2,728 edges)
      - Interface Specification, Sections 2.1, 2.2 and 2.5
      - pm_rules, pm_rules_random and pm_codes_random check every rule and its cause against
-       the model; e2e_bad_profile at the tops
+       the model. e2e_bad_profile runs bad profiles at the tops
      - passes
    * - Decoder settings n_m 8 to 32, budget n_m to 2.n_m, offset 0 to 127, iteration limit
        1 to 63
@@ -75,21 +75,21 @@ test compares each result with the model bit for bit (Section 3).
      - At the tops n_m of 8, 12, 16, 20, 24 and 32 (code_switch_random, soak, e2e),
        iteration limits up to 63 (corner_commit_mid_frame), offsets 0 to 6. The engine
        testbenches cover odd n_m (vn_engine_nm9_gf256) and offset 127 (vn_engine tests)
-     - partly: offsets above 6 only in unit testbenches
+     - partly. Offsets above 6 only in unit testbenches
    * - Loading, validation and atomic commit with reference counts per copy
      - Interface Specification, Section 2.4
      - profile_load, commit_refusals, pm_commit_race, pm_refcount, pm_shadow_free,
-       pm_random_a to pm_random_c; refcount.sby in make formal
+       pm_random_a to pm_random_c. refcount.sby proves the counts in make formal
      - passes
    * - Rate-compatible puncturing by redundancy version
      - Decoding Algorithm, Sections 8 and 9
-     - e2e tests with random RVs on profiles with P(RV) of M/2, M/4 and M/8;
-       corner_max_punct (P = M - 1); e2e_encode (punctured codewords)
+     - e2e tests with random RVs on profiles with P(RV) of M/2, M/4 and M/8,
+       corner_max_punct (P = M - 1), e2e_encode (punctured codewords)
      - passes
    * - Saturating HARQ combining, on chip (Inline) and in system memory (Offload)
-     - Decoding Algorithm, Section 2.1; Interface Specification, Section 5.3
-     - harq_combine, harq_lock_one_process, harq_identity; e2e retransmissions with the
-       Offload HARQ buffers compared byte for byte; corner_harq_saturation
+     - Decoding Algorithm, Section 2.1, and Interface Specification, Section 5.3
+     - harq_combine, harq_lock_one_process, harq_identity, e2e retransmissions with the
+       Offload HARQ buffers compared byte for byte, corner_harq_saturation
      - passes
    * - Offload: encoder and decoder, four descriptor rings with priorities, 128-bit AXI4
        manager, completion records
@@ -105,8 +105,8 @@ test compares each result with the model bit for bit (Section 3).
      - passes
    * - APB4 registers and one interrupt
      - Interface Specification, Section 3
-     - reg_reset_values (every word of the 4 KB window), reg_rw, pm_w1c, pm_global; the
-       register header is compared with Sections 2 to 6 by make lint
+     - reg_reset_values (every word of the 4 KB window), reg_rw, pm_w1c, pm_global. make
+       lint compares the register header with Sections 2 to 6
      - passes
    * - Statuses CONVERGED, FAILED, ABORTED and BAD_PROFILE with iteration count and cause
      - Interface Specification, Section 6
@@ -123,7 +123,7 @@ test compares each result with the model bit for bit (Section 3).
      - Section 5 below
      - Follows from throughput_testcode (768 information bits per 3,301.4 cycles, 111.7
        Mbit/s at 480 MHz)
-     - partly: the full design has not been timed at 480 MHz (Section 7)
+     - partly. The full design has not been timed at 480 MHz (Section 7)
 
 3. Outputs and Invariants
 =========================
@@ -140,34 +140,36 @@ The invariants of the statement of work and their checks are listed below.
      - Status
    * - Decoder outputs and iteration counts equal the fixed-point model bit for bit
      - Decoding Algorithm, Sections 3 to 7
-     - Every top-level test: the scoreboard predicts each record, packet, output buffer
-       and HARQ buffer with the model. The dec_core, vn, ecn, fb_unit, decision,
+     - In every top-level test the scoreboard predicts each record, packet, output
+       buffer and HARQ buffer with the model. The dec_core, vn, ecn, fb_unit, decision,
        syndrome and sym_former testbenches compare each message
      - passes
    * - Every message holds n_m distinct symbols in order of cost, with a compensation
        value no smaller than the last cost
      - Decoding Algorithm, Section 2.2
      - Bound checkers on the VN engine and the check engine inputs and outputs in both
-       tops and their testbenches; sorter.sby in make formal (n_m = 8, GF(64))
+       tops and their testbenches. sorter.sby proves the sorter output in make formal
+       (n_m = 8, GF(64))
      - passes
    * - A converged frame satisfies every row over GF(2^m), and so does every encoder
        output
      - Decoding Algorithm, Sections 6.3 and 8
-     - h_check.py (galois) at the end of every top-level test; codes_selftest and
-       model_vs_galois for the reference encoder
-     - partly: a decode returns only its information bits, so the check takes the
+     - h_check.py (galois) at the end of every top-level test. codes_selftest and
+       model_vs_galois check the reference encoder
+     - partly. A decode returns only its information bits, so the check takes the
        model's codeword once the design's bits have matched it
    * - A referenced copy is never overwritten, and a commit takes effect at the next
        accepted job
      - Interface Specification, Section 2.4
      - pm_commit_race, pm_r2_back_to_back_commit, commit_refusals,
-       corner_commit_mid_frame; refcount.sby
+       corner_commit_mid_frame, refcount.sby
      - passes
    * - Every accepted job completes exactly once, in order per queue, with a status
      - Interface Specification, Sections 4.2 and 5.2
      - The scoreboard fails on a record or packet with no job outstanding and on any
-       job left at the end; ACCEPTED and COMPLETED are compared; soak and soak_bad;
-       ring_cq.sby, inline_seq.sby and out_packet.sby in make formal
+       job left at the end, and ACCEPTED and COMPLETED are compared. soak and soak_bad
+       run 200 and 100 frames with commits. ring_cq.sby, inline_seq.sby and
+       out_packet.sby prove it at small sizes in make formal
      - passes
 
 4. Units
@@ -203,13 +205,13 @@ The unit requirements of the statement of work are listed below.
      - passes
    * - DMA: LLR buffers at any byte address
      - Interface Specification, Section 4.1
-     - dma_align, dma_4k; every Offload top-level job places its input at a random byte
-       offset
+     - dma_align and dma_4k. Every Offload top-level job places its input at a random
+       byte offset
      - passes
    * - DMA: ordered write-back, records after their data
      - Interface Specification, Section 4.2
      - The harness fails a record written before the responses of its job's output and
-       HARQ writes; ring_mixed
+       HARQ writes
      - passes
    * - DMA: error responses without a hang
      - Interface Specification, Section 4.4
@@ -217,7 +219,7 @@ The unit requirements of the statement of work are listed below.
        ring_harq_read_error, ring_encode_read_error, axi_errors_offload
      - passes
    * - Depuncturing in k-SR order
-     - Interface Specification, Section 2.1; Decoding Algorithm, Section 9
+     - Interface Specification, Section 2.1, and Decoding Algorithm, Section 9
      - rate_rec_mixed and the e2e tests check depuncturing by column order against the
        model. codes_selftest checks that every redundancy version of the test codes
        punctures 1-step recoverable columns and that the first P parity columns are
@@ -225,7 +227,7 @@ The unit requirements of the statement of work are listed below.
      - passes
    * - Write-back of the combined HARQ buffer
      - Interface Specification, Section 5.3
-     - Offload HARQ buffers compared byte for byte after every job; harq_* tests (Inline)
+     - Offload HARQ buffers compared byte for byte after every job, harq_* tests (Inline)
      - passes
    * - Symbol former and truncation, both fields, erased symbols
      - Decoding Algorithm, Section 3
@@ -233,13 +235,13 @@ The unit requirements of the statement of work are listed below.
      - passes
    * - GF permutation from tables of the profile's polynomial
      - Decoding Algorithm, Section 5.1
-     - gf_perm_exhaustive; gf_tables_all and gf_tables_backpressure build the tables of
+     - gf_perm_exhaustive, gf_tables_all and gf_tables_backpressure build the tables of
        all 6 GF(64) and 16 GF(256) primitive polynomials against the model, and
        model_vs_galois checks the model's tables of the same polynomials with galois
      - passes
    * - Check node array: eight FB units, a new row every n_m cycles for any budget up to
        2.n_m
-     - Decoding Algorithm, Section 5; Microarchitecture, Section 2.6
+     - Decoding Algorithm, Section 5, and Microarchitecture, Section 2.6
      - ecn_interval, ecn_interval_gf64, fb_unit_interval, fb_unit_* tests
      - passes
    * - Variable node unit with offset and re-truncation
@@ -257,11 +259,11 @@ The unit requirements of the statement of work are listed below.
      - listed miss (larger, with reason)
    * - Per-layer syndrome, early stop, hard decision and packing
      - Decoding Algorithm, Section 6
-     - syndrome_*, decision_* tests; iteration counts of every e2e test
+     - syndrome_*, decision_* tests, iteration counts of every e2e test
      - passes
    * - Encoder solving one parity column per cycle
      - Microarchitecture, Section 5
-     - encoder_cases, encoder_random, encoder_large, encoder_cycles; e2e_encode_offload
+     - encoder_cases, encoder_random, encoder_large, encoder_cycles, e2e_encode_offload
      - passes
 
 5. Targets
@@ -287,19 +289,19 @@ The four targets of the statement of work are given below with their limits.
      - dec_core_code_switch, dec_core_code_switch_long, code_switch_behind_gf256_offload,
        code_switch_behind_gf256_inline, code_switch_random_inline,
        code_switch_random_offload
-     - 42 cycles in the core; 1,887 cycles in code_switch_random_offload
+     - 42 cycles in the core, 1,887 cycles in code_switch_random_offload
      - listed miss. The top-level tests count idle cycles only while no frame issues
        layers, so gaps between the layers of a frame that issues alone while the next
        one waits for pages are not counted
    * - 10,000 frames with random commits every 20 to 80 frames, none lost, duplicated or
        mismatched
-     - make soak (soak_offload and soak_inline at 10,000 frames); 200 and 100 frames in
-       make test
+     - make soak (soak_offload and soak_inline at 10,000 frames). The soak tests run 200
+       and 100 frames in make test
      - passed on both builds
      - outside CI. The soak codes are short (N of 16 to 32) with n_m 8 or 12
    * - Fixed-point model within 0.4 dB of floating-point q-ary BP at FER 10^-2, BPSK over
        AWGN, 5,000 frames per point
-     - make accuracy; accuracy_quick (one point, 300 frames) in make test
+     - make accuracy. accuracy_quick runs one point of 300 frames in make test
      - 0.350 dB (interval 0.268 to 0.435)
      - outside CI. The interval reaches past 0.4 dB
 
@@ -328,7 +330,7 @@ The corner cases of the statement of work and the reset rules are listed below.
      - corner_harq_saturation (both tops)
      - passes
    * - A job is aborted during DMA write-back
-     - abort_top_offload (HARQ write-back with responses held); harq_abort and
+     - abort_top_offload (HARQ write-back with responses held), harq_abort and
        ring_abort in the unit testbenches. An abort during the output write of an
        Offload job is tested only after its status is fixed
      - passes
@@ -336,7 +338,7 @@ The corner cases of the statement of work and the reset rules are listed below.
      - reset_first_cycle (both tops)
      - passes
    * - Reset in mid-traffic, and an access in the first cycle after reset
-     - reset_traffic, reset_first_access (both tops); pm_reset_mid_validation
+     - reset_traffic, reset_first_access (both tops), pm_reset_mid_validation
      - passes
    * - Block reset without cutting an AXI transfer (CTRL.ENABLE and STATUS.IDLE)
      - dma_idle_offload
@@ -376,7 +378,7 @@ follows.
      - passes
    * - SQ_TAIL write and descriptor fetch, CQ_HEAD write and record write
      - ring_mixed and ring_full_cq under random traffic
-     - partly: no directed case places the two in one cycle
+     - partly. No directed case places the two in one cycle
    * - Ring ENABLE cleared with a record ready
      - ring_cq_rebase_offload
      - passes
