@@ -448,7 +448,8 @@ The scan takes one edge per cycle. A parity column of weight w takes max(1, w - 
 cycles in the solve pass, so the weight-2 columns of the E2RC structure take one cycle
 each. A test-code job takes 703 cycles back to back. The field tables are rebuilt only
 when a job's field or polynomial differs from the previous job's, which adds about 30
-cycles for GF(64) and about 210 for GF(256).
+cycles for GF(64) and about 210 for GF(256). These figures are measured by make test
+(encoder_cycles).
 
 6. DMA
 ======

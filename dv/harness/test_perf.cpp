@@ -334,8 +334,8 @@ SPB_TEST(code_switch_random, 4000000) {
 }
 
 // Frames of two GF(64) codes in turn behind a long GF(256) frame. The core
-// holds four frames and a finished frame keeps its place until its output
-// leaves, so the jobs behind the GF(256) frame wait for it.
+// holds eight frames, and the frames that finish behind the GF(256) frame
+// keep their places until their outputs leave after it.
 SPB_TEST(code_switch_behind_gf256, 4000000) {
   const std::vector<spb::Profile> slots = {
       variant(case_profile("gf256_n512"), 16, 0, 10),
