@@ -90,7 +90,7 @@ The findings and their status are listed below.
      - Two frames that each need two of three regions cannot overlap, so staging the second idles the array for over 2,000 cycles at a code change.
      - high
      - 32 pages of 256 words from a free-page map, so the stated pair (16 and 12 pages) stages during the first frame.
-     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,608 cycles to stage. dec_core_code_switch measures at most 42 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random. At every change between frames that fit together the new frame issues its first layer before the earlier frames have issued their last, so the array never idles with no frame issuing (limit 64).
+     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,589 cycles to stage. dec_core_code_switch measures at most 42 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random. code_switch_random_offload fails and is listed as a known failure: at the change from a 6-page to a 16-page frame the array idles 1,887 cycles with no frame issuing, because the 16-page frame waits for a contiguous run of free pages (Section 2).
    * - R15
      - Full-length GF(64) codes of column weight 4 need 2,728 edges, 341 table words and 6,820 message words.
      - high
@@ -131,8 +131,13 @@ finished frames that wait for their outputs behind a long GF(256) frame no longe
 back the next job (dec_core_code_switch_long measures 5 idle cycles). A job still waits
 for pages when the frames decoding and staged before it fill the message memory, even
 though it fits beside the frame it follows. In code_switch_random_offload a 6-page frame
-behind frames of 8, 6 and 16 pages gets its pages only when the 8-page frame ends. The
-16-page frame decodes alone meanwhile, and the array input is idle for 94 cycles between
-its layers. In code_switch_random_inline such waits reach 2,131 cycles. The tops count
-idle at a code change only while no frame is issuing layers, so a wait during which the
-other slot's frame still issues is not counted against the limit.
+behind frames of 8, 6 and 16 pages gets its pages only when the 8-page frame ends, and
+the 16-page frame decodes alone meanwhile. The tops count idle at a code change only
+while no frame is issuing layers, so the gaps between the layers of a frame that issues
+alone are not counted against the limit, and no test reports them.
+
+Free pages can also be split into runs too short for a large frame while enough pages
+are free. In code_switch_random_offload a 16-page frame behind a 6-page frame waits with
+no frame issuing, although by the page counts of the frames before it only 14 of the 32
+pages are held, and the array idles 1,887 cycles (limit 64). The test is listed as a
+known failure.
