@@ -400,14 +400,15 @@ README, Measured Results.
      - Result
      - Status
    * - make lint, make elab
-     - Clean on both builds
+     - Clean on both builds. make lint also compares the register header with the
+       Interface Specification
      - passes
    * - make coverage (90% of lines and branches, every cover point)
      - 99.5% of lines, 99.0% of branches, 150 of 151 cover points (the full VN order
        queue is a known miss)
      - partly
    * - make formal at small sizes
-     - 20 checks, every proof complete
+     - 20 checks pass at small sizes, the progress bounds under bounded environments
      - passes
    * - 30 mutants
      - 24 caught, 6 proved equivalent, none waived
@@ -419,7 +420,9 @@ README, Measured Results.
      - Units only. spb_layer_sched misses by 117 ps, neither top synthesized whole
      - listed miss
    * - make pnr at both corners, every net routed, no DRC
-     - Five units laid out, spb_dma stops in hold repair, the others not run
+     - spb_fb_pick, spb_former_lane, spb_gf_perm and spb_regs routed clean. spb_dma stops
+       in hold repair and spb_decision did not finish routing. The other units were not
+       laid out
      - listed miss
    * - Synthesized netlist passes one top-level test
      - Not run. make netlist compares two units with their RTL
