@@ -73,9 +73,10 @@ test compares each result with the model bit for bit (Section 3).
        1 to 63
      - Interface Specification, Section 2.1
      - At the tops n_m of 8, 12, 16, 20, 24 and 32 (code_switch_random, soak, e2e),
-       iteration limits up to 63 (corner_commit_mid_frame), offsets 0 to 6. The engine
-       testbenches cover odd n_m (vn_engine_nm9_gf256) and offset 127 (vn_engine tests)
-     - partly. Offsets above 6 only in unit testbenches
+       iteration limits up to 63 (corner_commit_mid_frame) and offsets of 0, 37, 90 and
+       127 on noisy frames of both fields (e2e_offsets). The engine testbenches cover odd
+       n_m (vn_engine_nm9_gf256)
+     - passes
    * - Loading, validation and atomic commit with reference counts per copy
      - Interface Specification, Section 2.4
      - profile_load, commit_refusals, pm_commit_race, pm_refcount, pm_shadow_free,

@@ -27,6 +27,7 @@ struct SlotLoad {
   std::string prof;     // case name, or empty for a slot left alone
   int bad_cause = 0;    // nonzero: a defect of this cause is committed instead
   bool commit = true;
+  int offset = -1;      // compensation offset, or -1 for the profile's own
 };
 
 struct Plan {
@@ -60,6 +61,7 @@ spb::Profile slot_profile(const SlotLoad& load) {
   if (load.bad_cause == spb::PROF_COEF) prof.entry[7] &= ~(0xFFu << 10);
   if (load.bad_cause == spb::PROF_COL_INDEX) prof.entry[5] = (prof.entry[5] & ~0x3FFu) | uint32_t(prof.n);
   if (load.bad_cause == -1) prof.encodable = false;   // good, not encodable
+  if (load.offset >= 0) prof.offset = load.offset;
   return prof;
 }
 
@@ -215,6 +217,21 @@ SPB_TEST(e2e_large_frames, 12000000) {
   Plan plan;
   plan.loads = {{0, "small64"}, {1, "gf64_n682_nm32"}, {2, "gf64_n682_w4"}};
   plan.frames = {0, 1, 0, 2, 0, 0, 1, 2, 0};
+  run(bench, plan);
+}
+
+// Compensation offsets across their range on noisy frames of both fields
+SPB_TEST(e2e_offsets, 8000000) {
+  Plan plan;
+  plan.loads = {{0, "small64", 0, true, 0},
+                {1, "small64", 0, true, 37},
+                {2, "small256", 0, true, 90},
+                {3, "small256", 0, true, 127}};
+  plan.frames = repeat({0, 1, 2, 3}, 16);
+  plan.llr = Llr::NOISY;
+  plan.sigma = 0.55;
+  plan.scale = 4.0;
+  plan.retransmit_percent = 30;
   run(bench, plan);
 }
 
