@@ -90,7 +90,7 @@ The findings and their status are listed below.
      - Two frames that each need two of three regions cannot overlap, so staging the second idles the array for over 2,000 cycles at a code change.
      - high
      - 32 pages of 256 words from a free-page map, so the stated pair (16 and 12 pages) stages during the first frame.
-     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,589 cycles to stage. dec_core_code_switch measures at most 42 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random. code_switch_random_offload fails and is listed as a known failure: at the change from a 6-page to a 16-page frame the array idles 1,887 cycles with no frame issuing, because the 16-page frame waits for a contiguous run of free pages (Section 2).
+     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,589 cycles to stage. dec_core_code_switch measures at most 42 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random. code_switch_random_offload fails and is listed as a known failure: at the change from a 6-page to a 16-page frame the array idles 1,887 cycles with no frame issuing. The page counts suggest that the 16-page frame waits for a contiguous run of free pages, which was not traced (Section 2).
    * - R15
      - Full-length GF(64) codes of column weight 4 need 2,728 edges, 341 table words and 6,820 message words.
      - high
