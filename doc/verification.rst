@@ -379,7 +379,8 @@ follows.
      - passes
    * - SQ_TAIL write and descriptor fetch, CQ_HEAD write and record write
      - ring_mixed and ring_full_cq under random traffic
-     - partly. No directed case places the two in one cycle
+     - partly. No directed case places the two in one cycle. The two outcomes differ
+       only by one cycle of the fetch or the record write
    * - Ring ENABLE cleared with a record ready
      - ring_cq_rebase_offload
      - passes
