@@ -243,8 +243,9 @@ The unit requirements of the statement of work are listed below.
    * - Check node array: eight FB units, a new row every n_m cycles for any budget up to
        2.n_m
      - Decoding Algorithm, Section 5, and Microarchitecture, Section 2.6
-     - ecn_interval, ecn_interval_gf64, fb_unit_interval, fb_unit_* tests
-     - passes
+     - ecn_interval, ecn_interval_gf64, fb_unit_interval (rows of degree 2 to 4),
+       fb_unit_* tests
+     - partly. The row interval of rows above degree 4 is not measured
    * - Variable node unit with offset and re-truncation
      - Decoding Algorithm, Section 4
      - vn_engine_* and vn_unit_* tests
