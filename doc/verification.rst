@@ -244,8 +244,9 @@ The unit requirements of the statement of work are listed below.
        2.n_m
      - Decoding Algorithm, Section 5, and Microarchitecture, Section 2.6
      - ecn_interval, ecn_interval_gf64, fb_unit_interval (rows of degree 2 to 4),
-       fb_unit_* tests
-     - partly. The row interval of rows above degree 4 is not measured
+       fb_unit_* tests. fb_unit_interval_long reports the interval of rows of degree 5
+       to 12 without a bound
+     - partly. Rows above degree 4 enter far less often than every n_m cycles
    * - Variable node unit with offset and re-truncation
      - Decoding Algorithm, Section 4
      - vn_engine_* and vn_unit_* tests
