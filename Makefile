@@ -171,8 +171,10 @@ accuracy:
 # -----------------------------------------------------------------------------
 # Implementation
 # -----------------------------------------------------------------------------
-# UNIT=<module> runs one unit, otherwise both builds. The OpenROAD flow writes
-# into a build folder outside the repository (SYN_WORK, /tmp/spb_syn by default).
+# UNIT=<module> runs one unit. Without it, make synth synthesizes both builds
+# block by block and times each linked in OpenSTA (syn/hier.py), and make pnr
+# refuses. The OpenROAD flow writes into a build folder outside the repository
+# (SYN_WORK, /tmp/spb_syn by default).
 UNIT ?=
 
 synth pnr:

@@ -46,32 +46,40 @@ export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
 # -----------------------------------------------------------------------------
-# Designs and sources
+# Full tops
+# -----------------------------------------------------------------------------
+# A top is synthesized block by block (syn/blocks.txt) and timed linked in
+# OpenSTA by syn/hier.py, which reuses every block netlist newer than its
+# sources. Layout runs unit by unit.
+if [[ -z $unit ]]; then
+  [[ $step == synth ]] || fail "a full top is laid out unit by unit (UNIT=<module>)"
+  command -v sta >/dev/null || fail "sta is not on PATH"
+  SYN_WORK=$work_root NUM_CORES=$cores SYN_TIMEOUT=$run_limit python3 "$root/syn/hier.py" \
+    || fail "block synthesis or linked timing failed"
+  status=0
+  for top in spb_offload spb_inline; do
+    summary=$work_root/$top/synth_summary.txt
+    for key in cells cell_area_um2 macros setup_wc_slack_ps setup_wc_start setup_wc_end \
+      setup_wc_blocks failing_endpoints cross_1_slack_ps timing_ok; do
+      grep -q "^$key " "$summary" 2>/dev/null || fail "$top: '$key' missing from $summary"
+    done
+    cat "$summary"
+    if [[ $(awk '$1 == "timing_ok" { print $2 }' "$summary") != yes ]]; then
+      echo "synth $top: negative slack"
+      status=1
+    fi
+  done
+  exit $status
+fi
+
+# -----------------------------------------------------------------------------
+# Unit sources
 # -----------------------------------------------------------------------------
 # A unit is read from every RTL file, and slang elaborates only its own tree.
-# A build is read from its own file list.
 declare -A sources
-if [[ -n $unit ]]; then
-  [[ -f $root/rtl/$unit.sv ]] || fail "no module file rtl/$unit.sv"
-  tops=("$unit")
-  sources[$unit]=$(ls "$root"/rtl/*.sv | tr '\n' ' ')
-else
-  tops=(spb_offload spb_inline)
-  for top in "${tops[@]}"; do
-    list=$root/rtl/$top.f
-    [[ -f $list ]] || fail "file list rtl/$top.f missing"
-    files=""
-    while read -r line; do
-      line=${line%%//*}
-      line=${line%%#*}
-      [[ -z ${line// /} ]] && continue
-      [[ $line == *.sv || $line == *.v ]] || fail "rtl/$top.f: cannot use '$line'"
-      [[ -f $root/$line ]] || fail "rtl/$top.f: $line missing"
-      files+="$root/$line "
-    done <"$list"
-    sources[$top]=$files
-  done
-fi
+[[ -f $root/rtl/$unit.sv ]] || fail "no module file rtl/$unit.sv"
+tops=("$unit")
+sources[$unit]=$(ls "$root"/rtl/*.sv | tr '\n' ' ')
 
 # -----------------------------------------------------------------------------
 # Flow steps
