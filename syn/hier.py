@@ -561,6 +561,8 @@ def main():
         start = time.time()
         settings = flow_settings()
         blocks, models = read_blocks()
+        if os.environ.get("SPB_STA_NETLISTS_ONLY") == "1":
+            models = set()
         nodes, roots = plan(args.tops, blocks, settings)
         log(f"{len(nodes)} netlists to build for {', '.join(args.tops)} "
             f"(planned in {time.time() - start:.0f} s)")
