@@ -149,6 +149,13 @@ spb::Msg unpack_msg(const svBitVecVal* v, int nm) {
 extern "C" void spb_tb_frame_start(int frame);
 extern "C" void spb_tb_layer(int kind, const char* where, int seq);
 uint64_t g_cycle = 0;
+
+// Copy releases at the core's port, in the order they occur
+struct ReleaseEvent {
+  uint64_t cycle = 0;
+  int copy = 0;
+};
+std::vector<ReleaseEvent> g_releases;
 extern "C" void spb_tb_edge(int kind, int frame, int iter, int layer, int edge, int sym, const svBitVecVal* msg);
 
 namespace {
@@ -600,6 +607,7 @@ class Bench {
   }
 
   void release(int copy) {
+    g_releases.push_back({cycle_, copy});
     if (refcount_[copy] <= 0) fail("release of copy " + std::to_string(copy) + " without a reference");
     refcount_[copy]--;
   }

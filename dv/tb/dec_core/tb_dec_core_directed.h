@@ -11,6 +11,9 @@ constexpr uint64_t kNever = ~0ull;
 constexpr int kLongLayer = 9;
 constexpr int kShortLayer = 10;
 constexpr int kSwitchIdleLimit = 64;
+constexpr int kMessagePages = 32;
+constexpr int kPageWords = 256;
+constexpr int kFragmentCopy0 = 2;
 
 struct EdgeEvent {
   uint64_t cycle = 0;
@@ -411,6 +414,46 @@ bool directed_setup(const std::string& test, Bench& b, uint32_t seed) {
     return true;
   }
 
+  if (test == "core_fragment") {
+    // Jobs as code:kind[:iterations], kind C (clean), N (noisy) or R (random),
+    // one copy per job so that releases name their job. The default puts a
+    // short frame between two long ones in page order; its pages come back
+    // first and leave the free pages in two runs, neither as long as the
+    // last frame.
+    const std::string spec =
+        plusarg("frames", "gf256_n512:R:5,gf64_n682_nm32:C,testcode:R,gf64_n682_w4:C");
+    size_t at = 0;
+    while (at < spec.size()) {
+      size_t end = spec.find(',', at);
+      if (end == std::string::npos) end = spec.size();
+      const std::string token = spec.substr(at, end - at);
+      at = end + 1;
+      const size_t colon = token.find(':');
+      if (colon == std::string::npos) throw std::runtime_error("+frames: " + token + " has no kind");
+      std::string name = token.substr(0, colon);
+      const char kind = token[colon + 1];
+      const size_t iters_at = token.find(':', colon + 1);
+      if (iters_at != std::string::npos) {
+        const int iters = std::stoi(token.substr(iters_at + 1));
+        auto base = code(name);
+        name += "_it" + std::to_string(iters);
+        if (!g_codes.count(name)) {
+          auto variant = std::make_shared<Code>(*base);
+          variant->prof.iter_limit = iters;
+          variant->prof.name = name;
+          g_codes[name] = variant;
+        }
+      }
+      const LlrKind llr = kind == 'C' ? LLR_CLEAN : kind == 'N' ? LLR_NOISY : LLR_RANDOM;
+      const int copy = kFragmentCopy0 + 2 * int(d.codes.size());
+      if (copy >= kCopies) throw std::runtime_error("+frames: more jobs than copies");
+      b.add({name, copy, llr});
+      d.codes.push_back(name);
+    }
+    if (d.codes.size() < 2) throw std::runtime_error("+frames: at least two jobs needed");
+    return true;
+  }
+
   if (test == "core_largest") {
     const double sigma = std::stod(plusarg("sigma", "0.55"));
     std::mt19937 rng(seed);
@@ -570,6 +613,163 @@ bool check_code_switch(const std::string& test) {
   return ok;
 }
 
+// -----------------------------------------------------------------------------
+// Frames waiting on split free pages
+// -----------------------------------------------------------------------------
+// Message pages of a frame (Microarchitecture, Section 2.1)
+int frame_pages(const Code& c) {
+  const int words = (c.prof.n + c.prof.edges) * (c.prof.nm > 16 ? 2 : 1);
+  return (words + kPageWords - 1) / kPageWords;
+}
+
+// Longest run of free pages, counted cyclically
+int longest_free_run(const std::vector<int>& owner) {
+  int best = 0;
+  for (int start = 0; start < kMessagePages; ++start) {
+    int run = 0;
+    while (run < kMessagePages && owner[size_t((start + run) % kMessagePages)] < 0) run++;
+    best = std::max(best, run);
+  }
+  return best;
+}
+
+// A frame holds its pages from the start of its staging to the release of
+// its copy at the end of decoding. Once the free total covers a job at the
+// head of staging, the job could stage, so idle cycles at the array count
+// against it while it waits and fewer than two earlier frames issue. For the
+// split, every frame is placed on consecutive pages at the first start that
+// fits from behind the previous frame, so a job that meets free pages in runs
+// shorter than itself is one that a contiguous placement holds back.
+bool check_fragment(const std::string& test) {
+  const Directed& d = g_directed;
+  const auto& p = g_probe;
+  const size_t jobs = d.codes.size();
+  std::vector<int> pages(jobs);
+  for (size_t i = 0; i < jobs; ++i) pages[i] = frame_pages(*code(d.codes[i]));
+
+  // Take and return events in cycle order, returns first within a cycle
+  struct PageEvent {
+    uint64_t cycle;
+    int take;
+    size_t job;
+  };
+  std::vector<PageEvent> events;
+  std::vector<uint64_t> returned(jobs, kNever);
+  for (size_t i = 0; i < jobs; ++i) {
+    const uint64_t start = probe_get(p.stage_start, int(i));
+    if (start == kNever) {
+      std::printf("FAIL %s: job %zu never started staging\n", test.c_str(), i);
+      return false;
+    }
+    events.push_back({start, 1, i});
+  }
+  for (const ReleaseEvent& r : g_releases) {
+    const int job = (r.copy - kFragmentCopy0) / 2;
+    if (r.copy < kFragmentCopy0 || r.copy % 2 || job >= int(jobs) || returned[size_t(job)] != kNever) {
+      std::printf("FAIL %s: release of copy %d at cycle %llu belongs to no job\n", test.c_str(), r.copy,
+                  (unsigned long long)r.cycle);
+      return false;
+    }
+    returned[size_t(job)] = r.cycle;
+    events.push_back({r.cycle, 0, size_t(job)});
+  }
+  std::stable_sort(events.begin(), events.end(), [](const PageEvent& a, const PageEvent& b) {
+    return a.cycle != b.cycle ? a.cycle < b.cycle : a.take < b.take;
+  });
+
+  bool ok = true;
+  int split_cases = 0;
+  uint64_t latest_end = 0;
+  for (size_t i = 1; i < jobs; ++i) {
+    latest_end = std::max(latest_end, probe_get(p.last_edge, int(i) - 1));
+    const uint64_t first = probe_get(p.first_edge, int(i));
+    if (first == kNever || latest_end == kNever) {
+      std::printf("FAIL %s: job %zu or an earlier job never reached the check node array\n", test.c_str(), i);
+      return false;
+    }
+
+    // Head of staging once accepted and the previous frame is staged
+    const uint64_t head = std::max(i < p.accept.size() ? p.accept[i] : 0, probe_get(p.stage_done, int(i) - 1));
+
+    // Free total and consecutive placement of the earlier frames
+    std::vector<int> owner(kMessagePages, -1);
+    std::vector<int> base(jobs, -1);
+    int next_start = 0;
+    int held = 0;
+    uint64_t cover = kNever;
+    int cover_free = 0;
+    int cover_run = 0;
+    auto settle = [&](uint64_t now) {
+      if (cover != kNever || now < head || kMessagePages - held < pages[i]) return;
+      cover = now;
+      cover_free = kMessagePages - held;
+      cover_run = longest_free_run(owner);
+    };
+    for (const PageEvent& e : events) {
+      if (e.job >= i) continue;
+      if (e.cycle > head) settle(head);
+      if (e.take) {
+        held += pages[e.job];
+        for (int s = 0; s < kMessagePages && base[e.job] < 0; ++s) {
+          const int from = (next_start + s) % kMessagePages;
+          bool fits = true;
+          for (int k = 0; k < pages[e.job]; ++k) fits = fits && owner[size_t((from + k) % kMessagePages)] < 0;
+          if (fits) base[e.job] = from;
+        }
+        if (base[e.job] < 0) {
+          // Placed only by total: the contiguous model has no run for it
+          for (int k = 0, s = 0; k < pages[e.job] && s < kMessagePages; ++s)
+            if (owner[size_t(s)] < 0) owner[size_t(s)] = int(e.job), ++k;
+        } else {
+          for (int k = 0; k < pages[e.job]; ++k) owner[size_t((base[e.job] + k) % kMessagePages)] = int(e.job);
+          next_start = (base[e.job] + pages[e.job]) % kMessagePages;
+        }
+      } else {
+        held -= pages[e.job];
+        for (int& o : owner)
+          if (o == int(e.job)) o = -1;
+      }
+      settle(e.cycle);
+    }
+    settle(head);
+
+    // Idle while the job waits and a decoding slot holds no earlier frame
+    uint64_t idle = 0;
+    uint64_t short_since = kNever;
+    if (cover != kNever) {
+      for (uint64_t c = cover + 1; c < first; ++c) {
+        int issuing = 0;
+        for (size_t j = 0; j < i; ++j)
+          issuing += probe_get(p.first_edge, int(j)) <= c && c <= probe_get(p.last_edge, int(j));
+        if (issuing >= kSlots) continue;
+        if (short_since == kNever) short_since = c;
+        idle += c >= p.busy.size() || !p.busy[size_t(c)];
+      }
+    }
+    const bool split = cover != kNever && cover_run < pages[i];
+    std::printf("%s: job %zu (%s, %d pages): head of staging %s, free pages cover it at %s (%d free, longest run "
+                "%d), staged %s, first edge %llu, %llu cycles after the cover; a slot holds no earlier frame from %s, "
+                "earlier frames issue until %llu; %llu idle cycles while it waits with a slot empty\n",
+                test.c_str(), i, d.codes[i].c_str(), pages[i], cycle_text(head).c_str(), cycle_text(cover).c_str(),
+                cover_free, cover_run, cycle_text(probe_get(p.stage_start, int(i))).c_str(),
+                (unsigned long long)first, (unsigned long long)(cover != kNever && first > cover ? first - cover : 0),
+                cycle_text(short_since).c_str(), (unsigned long long)latest_end, (unsigned long long)idle);
+    if (!split) continue;
+    split_cases++;
+    if (idle > uint64_t(kSwitchIdleLimit)) {
+      std::printf("FAIL %s: the check node array idles %llu cycles while job %zu (%d pages) waits with %d free "
+                  "pages in runs of at most %d (limit %d)\n",
+                  test.c_str(), (unsigned long long)idle, i, pages[i], cover_free, cover_run, kSwitchIdleLimit);
+      ok = false;
+    }
+  }
+  if (split_cases == 0) {
+    std::printf("FAIL %s: no job met free pages that cover it only in shorter runs\n", test.c_str());
+    ok = false;
+  }
+  return ok;
+}
+
 void report_frames(const std::string& test, Bench& b) {
   const Directed& d = g_directed;
   const auto& p = g_probe;
@@ -611,6 +811,7 @@ bool directed_check(const std::string& test, Bench& b) {
   report_frames(test, b);
   if (test == "core_squash") return check_squash(test);
   if (test == "core_code_switch") return check_code_switch(test);
+  if (test == "core_fragment") return check_fragment(test);
   if (test == "core_large_pair") report_pair_wait(test, b);
   return true;
 }
