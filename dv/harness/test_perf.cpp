@@ -205,12 +205,24 @@ void throughput(Bench& bench, const spb::Profile& prof, bool bounded) {
 // job's first edge. While an earlier frame still issues layers, its own gaps
 // between layers are not caused by the change and are not counted. Pairs of
 // frames that need more than the message memory together are reported only.
+//
+// The time a job waits while one earlier frame issues alone is reported
+// apart, without a limit: from the last edge of the second-latest earlier job,
+// when a decoding slot has emptied, to the job's first edge or the end of the
+// frame still issuing. It counts only jobs that fit beside that frame.
 struct SwitchFigures {
   uint64_t worst_fit = 0;
   uint64_t worst_over = 0;
   int changes = 0;
   int over = 0;
   size_t worst_fit_job = 0;
+  uint64_t alone_idle = 0;
+  uint64_t alone_worst = 0;
+  uint64_t alone_wait = 0;
+  int alone_jobs = 0;
+  size_t alone_worst_job = 0;
+  std::vector<uint64_t> slot_empty_idle;   // per job, alone and with no frame issuing
+  std::vector<uint64_t> slot_emptied;      // per job, cycle a slot emptied before its first edge
 };
 
 SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Profile>& job_prof,
@@ -229,6 +241,8 @@ SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Pro
   }
 
   SwitchFigures figures;
+  figures.slot_empty_idle.assign(seen.size(), 0);
+  figures.slot_emptied.assign(seen.size(), 0);
   size_t latest = 0;
   for (size_t i = 1; i < seen.size(); ++i) {
     if (seen[i - 1].last_edge >= seen[latest].last_edge) latest = i - 1;
@@ -246,6 +260,31 @@ SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Pro
                 i, job_prof[i - 1].name.c_str(), job_prof[i].name.c_str(), pages(job_prof[i - 1]),
                 pages(job_prof[i]), (unsigned long long)(first + offset), (unsigned long long)(ended + offset), latest,
                 (unsigned long long)idle, fits ? "" : ", more than the message memory together");
+    // One slot empty, the other frame issuing alone
+    size_t other = i;
+    for (size_t j = 0; j < i; ++j)
+      if (j != latest && (other == i || seen[j].last_edge > seen[other].last_edge)) other = j;
+    if (other != i && first > seen[other].last_edge && pages(job_prof[i]) + pages(job_prof[latest]) <= kMessagePages) {
+      const uint64_t emptied = seen[other].last_edge;
+      const uint64_t until = std::min(first, ended);
+      const uint64_t alone = until > emptied ? probe.idle_between(emptied, until) : 0;
+      std::printf("job %zu: a slot empties at %llu (job %zu) while job %zu (%d pages) issues alone until %llu; job %zu "
+                  "waits %llu cycles of it, %llu of them idle at the array\n",
+                  i, (unsigned long long)(emptied + offset), other, latest, pages(job_prof[latest]),
+                  (unsigned long long)(ended + offset), i, (unsigned long long)(until > emptied ? until - emptied : 0),
+                  (unsigned long long)alone);
+      figures.slot_empty_idle[i] += alone;
+      figures.slot_emptied[i] = emptied;
+      figures.alone_jobs++;
+      figures.alone_idle += alone;
+      figures.alone_wait += until > emptied ? until - emptied : 0;
+      if (alone >= figures.alone_worst) figures.alone_worst_job = i;
+      figures.alone_worst = std::max(figures.alone_worst, alone);
+    }
+
+    figures.slot_empty_idle[i] += idle;
+    if (other == i || first <= seen[other].last_edge) figures.slot_emptied[i] = first > ended ? ended : 0;
+
     if (!change) continue;
     figures.changes++;
     if (fits) {
@@ -259,7 +298,12 @@ SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Pro
   return figures;
 }
 
-void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const std::vector<int>& order) {
+// Jobs named in clean decode a codeword without noise, the others random LLRs.
+// For a waiting job, the idle cycles from the emptying of a decoding slot to
+// its first edge are held to the limit too, provided the frames that ended
+// before had freed pages to cover it.
+void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const std::vector<int>& order,
+                  const std::vector<bool>& clean = {}, int waiting = -1) {
   CnArrayProbe probe;
   Env env(bench);
   start(env);
@@ -271,8 +315,11 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
   std::vector<spb::Profile> job_prof;
   for (size_t i = 0; i < order.size(); ++i) {
     const spb::Profile& prof = slots[size_t(order[i])];
-    jobs.push_back(decode_job(prof, order[i], rv, int(i % 16), true, 0x300 + int(i),
-                              random_llr(spb::tx_bit_count(prof, rv), bench.rng())));
+    const bool codeword = i < clean.size() && clean[i];
+    const std::vector<int8_t> llr =
+        codeword ? clean_llr(prof, spb::validate(prof), rv, random_bits(bench.rng(), spb::info_bit_count(prof)), 40)
+                 : random_llr(spb::tx_bit_count(prof, rv), bench.rng());
+    jobs.push_back(decode_job(prof, order[i], rv, int(i % 16), true, 0x300 + int(i), llr));
     job_prof.push_back(prof);
   }
   const std::vector<Done> done = run_jobs(env, jobs);
@@ -289,6 +336,39 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
   if (f.changes - f.over > 0)
     std::printf("largest idle at a change that fits: job %zu, %s -> %s\n", f.worst_fit_job,
                 job_prof[f.worst_fit_job - 1].name.c_str(), job_prof[f.worst_fit_job].name.c_str());
+  std::printf("jobs that fit beside a frame issuing alone: %d, waiting %llu cycles in all with %llu idle at the "
+              "array, at most %llu idle (job %zu)\n",
+              f.alone_jobs, (unsigned long long)f.alone_wait, (unsigned long long)f.alone_idle,
+              (unsigned long long)f.alone_worst, f.alone_worst_job);
+  if (waiting > 0) {
+    // Pages of the earlier frames come back no sooner than their last edges
+    const size_t job = size_t(waiting);
+    const std::vector<CnArrayJob>& seen = probe.jobs();
+    std::vector<uint64_t> ends;
+    for (size_t j = 0; j < job; ++j) ends.push_back(seen[j].last_edge);
+    std::sort(ends.begin(), ends.end());
+    int held = 0;
+    for (size_t j = 0; j < job; ++j) held += pages(job_prof[j]);
+    uint64_t cover = 0;
+    for (size_t k = 0; k < ends.size() && kMessagePages - held < pages(job_prof[job]); ++k) {
+      for (size_t j = 0; j < job; ++j)
+        if (seen[j].last_edge == ends[k]) held -= pages(job_prof[j]);
+      cover = ends[k];
+    }
+    const uint64_t emptied = f.slot_emptied[job];
+    const uint64_t idle = f.slot_empty_idle[job];
+    std::printf("job %zu (%s, %d pages): the earlier frames free enough pages by %llu, a slot empties at %llu, first "
+                "edge %llu, %llu idle cycles at the array while it waits with a slot empty\n",
+                job, job_prof[job].name.c_str(), pages(job_prof[job]), (unsigned long long)(cover + offset),
+                (unsigned long long)(emptied + offset), (unsigned long long)(seen[job].first_edge + offset),
+                (unsigned long long)idle);
+    if (kMessagePages - held < pages(job_prof[job]) || emptied == 0 || cover >= emptied)
+      fail("job %zu does not find its pages free before a decoding slot empties", job);
+    if (idle > kSwitchIdleLimit)
+      fail("the check node array idles %llu cycles while job %zu (%d pages) waits with a slot empty after the "
+           "earlier frames freed enough pages (limit %llu)",
+           (unsigned long long)idle, job, pages(job_prof[job]), (unsigned long long)kSwitchIdleLimit);
+  }
   if (f.changes - f.over == 0) fail("no code change between frames that fit together");
   if (f.worst_fit > kSwitchIdleLimit) fail("%s", figure.c_str());
   bench.set_summary(figure);
@@ -343,4 +423,20 @@ SPB_TEST(code_switch_behind_gf256, 4000000) {
       variant(random_structure_code(2601), 16, 0, 10),
   };
   run_switches(bench, slots, {0, 1, 2, 1, 2, 1, 2, 1});
+}
+
+// A short frame between two long ones in page order ends first, so its pages
+// and the pages behind the last staged frame are free in two runs. The last
+// job fits their total but neither run. Both long frames issue long enough
+// after that for it to stage beside them.
+SPB_TEST(code_switch_fragment, 4000000) {
+  const int long_iters = std::stoi(bench.option("long_iters", "6"));
+  const spb::Profile& gf256 = case_profile("gf256_n512");
+  const std::vector<spb::Profile> slots = {
+      variant(gf256, gf256.nm, 0, long_iters),
+      case_profile("gf64_n682_nm32"),
+      case_profile("testcode"),
+      case_profile("gf64_n682_w4"),
+  };
+  run_switches(bench, slots, {0, 1, 2, 3}, {false, true, false, true}, 3);
 }
