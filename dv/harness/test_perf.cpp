@@ -206,10 +206,9 @@ void throughput(Bench& bench, const spb::Profile& prof, bool bounded) {
 // between layers are not caused by the change and are not counted. Pairs of
 // frames that need more than the message memory together are reported only.
 //
-// The time a job waits while one earlier frame issues alone is reported
-// apart, without a limit: from the last edge of the second-latest earlier job,
-// when a decoding slot has emptied, to the job's first edge or the end of the
-// frame still issuing. It counts only jobs that fit beside that frame.
+// The time a job waits with a decoding slot empty while one earlier frame
+// issues alone is reported apart, without a limit. It counts only cycles in
+// which the job fits beside that frame in the message memory.
 struct SwitchFigures {
   uint64_t worst_fit = 0;
   uint64_t worst_over = 0;
@@ -260,30 +259,46 @@ SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Pro
                 i, job_prof[i - 1].name.c_str(), job_prof[i].name.c_str(), pages(job_prof[i - 1]),
                 pages(job_prof[i]), (unsigned long long)(first + offset), (unsigned long long)(ended + offset), latest,
                 (unsigned long long)idle, fits ? "" : ", more than the message memory together");
-    // One slot empty, the other frame issuing alone
-    size_t other = i;
-    for (size_t j = 0; j < i; ++j)
-      if (j != latest && (other == i || seen[j].last_edge > seen[other].last_edge)) other = j;
-    if (other != i && first > seen[other].last_edge && pages(job_prof[i]) + pages(job_prof[latest]) <= kMessagePages) {
-      const uint64_t emptied = seen[other].last_edge;
-      const uint64_t until = std::min(first, ended);
-      const uint64_t alone = until > emptied ? probe.idle_between(emptied, until) : 0;
-      std::printf("job %zu: a slot empties at %llu (job %zu) while job %zu (%d pages) issues alone until %llu; job %zu "
-                  "waits %llu cycles of it, %llu of them idle at the array\n",
-                  i, (unsigned long long)(emptied + offset), other, latest, pages(job_prof[latest]),
-                  (unsigned long long)(ended + offset), i, (unsigned long long)(until > emptied ? until - emptied : 0),
-                  (unsigned long long)alone);
-      figures.slot_empty_idle[i] += alone;
-      figures.slot_emptied[i] = emptied;
+    // A slot empty while one earlier frame issues alone. Jobs reach the array
+    // in order, so the wait starts no sooner than the previous job's first edge.
+    // Job 1 stages behind job 0 as the pipeline fills and is left out.
+    auto issuing = [&](uint64_t cycle, size_t* who) {
+      int count = 0;
+      for (size_t j = 0; j < i; ++j)
+        if (seen[j].first_edge <= cycle && cycle <= seen[j].last_edge) {
+          count++;
+          *who = j;
+        }
+      return count;
+    };
+    size_t who = 0;
+    uint64_t emptied = seen[i - 1].first_edge;
+    for (uint64_t c = first; c-- > emptied + 1;)
+      if (issuing(c, &who) >= 2) {
+        emptied = c;
+        break;
+      }
+    uint64_t alone_wait = 0;
+    uint64_t alone = 0;
+    for (uint64_t c = emptied + 1; c < first; ++c) {
+      const int count = issuing(c, &who);
+      if (count == 1 && pages(job_prof[i]) + pages(job_prof[who]) <= kMessagePages) {
+        alone_wait++;
+        alone += probe.idle_between(c - 1, c + 1);
+      }
+    }
+    if (alone_wait && i > 1) {
+      std::printf("job %zu: waits %llu cycles from %llu with a slot empty while a frame it fits beside issues alone, "
+                  "%llu of them idle at the array\n",
+                  i, (unsigned long long)alone_wait, (unsigned long long)(emptied + offset), (unsigned long long)alone);
       figures.alone_jobs++;
       figures.alone_idle += alone;
-      figures.alone_wait += until > emptied ? until - emptied : 0;
+      figures.alone_wait += alone_wait;
       if (alone >= figures.alone_worst) figures.alone_worst_job = i;
       figures.alone_worst = std::max(figures.alone_worst, alone);
     }
-
-    figures.slot_empty_idle[i] += idle;
-    if (other == i || first <= seen[other].last_edge) figures.slot_emptied[i] = first > ended ? ended : 0;
+    figures.slot_empty_idle[i] = alone + idle;
+    figures.slot_emptied[i] = first > emptied + 1 ? emptied : 0;
 
     if (!change) continue;
     figures.changes++;
