@@ -11,7 +11,7 @@ ARGS   ?=
 YOSYS := TMPDIR=/tmp yosys
 
 .PHONY: all lint elab test mutants clean format soak
-.PHONY: accuracy coverage formal synth pnr netlist xcheck help
+.PHONY: accuracy coverage formal synth pnr netlist xcheck netlist_top help
 
 all: lint elab test
 
@@ -188,14 +188,28 @@ synth pnr:
 # stimulus (UNIT, spb_offload_cpl by default). make xcheck starts every flop at
 # X and fails on a control output still unknown after reset (UNIT, or every
 # listed unit). The stimulus, outputs and logs go in the build folder's netlist
-# folder. ARGS=--reuse keeps a netlist in SYN_WORK that is newer than the RTL.
-NETLIST_UNIT ?= $(or $(UNIT),spb_offload_cpl)
+# folder. ARGS=--reuse keeps a netlist in SYN_WORK that is newer than the RTL,
+# and ARGS=--simulator=verilator runs the netlist of make netlist in Verilator
+# with cell models written from the ASAP7 Liberty views.
+# make netlist_top builds the harness of one top (NETLIST_BUILD) in Verilator
+# from synthesized netlists (NETLISTS: files, folders or lists of paths) instead
+# of the RTL, without checkers or coverage, and runs one test (NETLIST_TEST)
+# from a random start state. ARGS=--rtl takes modules without a netlist from
+# the RTL.
+NETLIST_UNIT  ?= $(or $(UNIT),spb_offload_cpl)
+NETLIST_BUILD ?= inline
+NETLIST_TEST  ?= e2e_small64_$(NETLIST_BUILD)
+NETLISTS      ?=
 
 netlist:
 	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py compare $(NETLIST_UNIT) $(ARGS)
 
 xcheck:
 	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py xcheck $(UNIT) $(ARGS)
+
+netlist_top:
+	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py top --build $(NETLIST_BUILD) --test $(NETLIST_TEST) \
+	  --netlists $(NETLISTS) $(ARGS)
 
 # -----------------------------------------------------------------------------
 # Formal proofs
@@ -231,4 +245,5 @@ help:
 	@echo "make pnr        ASAP7 layout (UNIT=<module> for one unit)"
 	@echo "make netlist    netlist of UNIT in Icarus against its RTL (spb_offload_cpl by default)"
 	@echo "make xcheck     netlist started from X, control outputs known after reset"
+	@echo "make netlist_top one top-level test on the netlists of a top (NETLISTS) in Verilator"
 	@echo "make clean      remove the build folder"
