@@ -419,16 +419,117 @@ def verilator_netlist(unit, folder, netlist, cells, macros):
 
 
 # -----------------------------------------------------------------------------
+# Netlist files of a top
+# -----------------------------------------------------------------------------
+def netlist_files(sources):
+    """Netlist files from .v files, folders (their .v files) or lists of paths, one a line."""
+    files = []
+    for source in sources:
+        path = Path(source)
+        if path.is_dir():
+            files += sorted(path.glob("*.v"))
+        elif path.suffix == ".v" and path.is_file():
+            files.append(path)
+        elif path.is_file():
+            for line in path.read_text().splitlines():
+                if line.strip() and not line.startswith("#"):
+                    files += netlist_files([str((path.parent / line.strip()).resolve())])
+        else:
+            raise CheckError(f"netlist {source} missing")
+    if not files:
+        raise CheckError(f"no netlist file in {' '.join(sources)}")
+    return [file.resolve() for file in files]
+
+
+def hierarchy_cells(files, top):
+    """Standard cells under top, counting every instance of a netlist module."""
+    bodies = {}
+    for path in files:
+        for name, body in re.findall(r"^module\s+(\S+?)\s*\((.*?)^endmodule", path.read_text(),
+                                     re.MULTILINE | re.DOTALL):
+            bodies[name] = body
+    counts = {}
+
+    def cells(name):
+        if name not in counts:
+            body = bodies.get(name, "")
+            children = re.findall(r"^\s+(\w+)\s+(?:\\\S+|\w+)\s*\(", body, re.MULTILINE)
+            counts[name] = len(re.findall(r"_ASAP7_75t_R\s", body)) + sum(
+                cells(child) for child in children if child in bodies and child != name)
+        return counts[name]
+
+    return cells(top)
+
+
+def rtl_parameters(module):
+    """Names of the parameters in the header of an RTL module."""
+    path = ROOT / "rtl" / f"{module}.sv"
+    if not path.exists():
+        return set()
+    header = re.search(rf"^module\s+{module}\b(.*?)\);", path.read_text(), re.MULTILINE | re.DOTALL)
+    return set(re.findall(r"\bparameter\b[^=;]*?(\w+)\s*=", header[1])) if header else set()
+
+
+def unparameterized(files, folder):
+    """Copies of the netlist files without parameters on instances of netlist modules.
+
+    A block netlist is synthesized for the parameters it gets in the top and
+    declares none, so the glue's parameter lists on its instances are dropped.
+    Every instance of one block must carry the same parameters. Synthesis also
+    lists local parameters on the instances of black boxes, and those are
+    dropped where the RTL takes the block's place.
+    """
+    texts = {path: path.read_text(errors="replace") for path in files}
+    defined = set()
+    for text in texts.values():
+        defined.update(re.findall(r"^module\s+(\S+?)\s*\(", text, re.MULTILINE))
+    instance = re.compile(r"^(\s+)(\w+)\s+#\(\s*((?:\.\w+\([^()]*\)\s*,?\s*)+)\)", re.MULTILINE)
+    settings = {}
+
+    def strip(match):
+        if match[2] not in defined:
+            names = rtl_parameters(match[2])
+            kept = [item for item in re.findall(r"\.(\w+)\(([^()]*)\)", match[3]) if item[0] in names]
+            overrides = ", ".join(f".{name}({value})" for name, value in kept)
+            return f"{match[1]}{match[2]} #({overrides})" if kept else f"{match[1]}{match[2]}"
+        values = " ".join(match[3].split())
+        if settings.setdefault(match[2], values) != values:
+            raise CheckError(f"instances of {match[2]} carry different parameters, but one netlist serves them")
+        return f"{match[1]}{match[2]}"
+
+    folder.mkdir(parents=True, exist_ok=True)
+    copies = []
+    for index, (path, text) in enumerate(texts.items()):
+        # Verilator stops inside lines of some 300,000 characters (the wide
+        # concatenations of the glue), so those are broken after each comma.
+        text = "\n".join(line.replace(" , ", " ,\n") if len(line) > 10000 else line
+                         for line in instance.sub(strip, text).split("\n"))
+        copy = folder / f"{index:02d}_{path.name}"
+        copy.write_text(text)
+        copies.append(copy.resolve())
+    return copies
+
+
+# -----------------------------------------------------------------------------
 # Start-from-X check
 # -----------------------------------------------------------------------------
 def xcheck(unit, controls, options, cells, macros):
-    netlist, count = synthesize(unit, options.reuse)
     folder = BUILD_DIR / "netlist" / unit / "xcheck"
     folder.mkdir(parents=True, exist_ok=True)
+    if options.netlists:
+        # Block netlists of a top, with the unit's own among them
+        files = unparameterized(netlist_files(options.netlists), folder / "netlists")
+        owner = [path for path in files if re.search(rf"^module {unit}\(", path.read_text(), re.MULTILINE)]
+        if not owner:
+            raise CheckError(f"{unit}: no module {unit} in the netlist files")
+        netlist, extra = owner[0], [path for path in files if path != owner[0]]
+        count = hierarchy_cells(files, unit)
+    else:
+        (netlist, count), extra = synthesize(unit, options.reuse), []
     ports = top_ports(netlist, unit)
     checks = control_bits(unit, ports, controls)
     (folder / "tb.v").write_text(testbench(unit, ports, checks, "xcheck", XCHECK_CYCLES))
-    text, figures = icarus(unit, folder, netlist, cells, macros)
+    text, figures = icarus(unit, folder, netlist, extra + cells, macros)
     result = re.search(r"^XCHECK (\d+) unknown", text, re.MULTILINE)
     if not result:
         raise CheckError(f"{unit}: no XCHECK line in {folder / 'vvp.log'}")
@@ -544,29 +645,11 @@ TOP_BUILD_TIMEOUT = 3 * 3600
 TOP_TEST_TIMEOUT = 3600
 
 
-def netlist_files(sources):
-    """Netlist files from .v files, folders (their .v files) or lists of paths, one a line."""
-    files = []
-    for source in sources:
-        path = Path(source)
-        if path.is_dir():
-            files += sorted(path.glob("*.v"))
-        elif path.suffix == ".v" and path.is_file():
-            files.append(path)
-        elif path.is_file():
-            for line in path.read_text().splitlines():
-                if line.strip() and not line.startswith("#"):
-                    files += netlist_files([str((path.parent / line.strip()).resolve())])
-        else:
-            raise CheckError(f"netlist {source} missing")
-    if not files:
-        raise CheckError(f"no netlist file in {' '.join(sources)}")
-    return [file.resolve() for file in files]
-
-
 def top_test(options, macros):
     top = f"spb_{options.build}"
-    files = netlist_files(options.netlists)
+    folder = BUILD_DIR / "netlist" / top
+    folder.mkdir(parents=True, exist_ok=True)
+    files = unparameterized(netlist_files(options.netlists), folder / "netlists")
     modules = set()
     for path in files:
         modules.update(re.findall(r"^module\s+(\S+?)\s*\(", path.read_text(errors="replace"), re.MULTILINE))
@@ -582,9 +665,7 @@ def top_test(options, macros):
     shared = [name for name in SHARED_BLOCKS if name in modules]
 
     # Harness model from the netlist, without checkers or coverage
-    folder = BUILD_DIR / "netlist" / top
     model = (folder / "obj").resolve()
-    folder.mkdir(parents=True, exist_ok=True)
     hier = folder / "hier.vlt"
     hier.write_text("`verilator_config\n" + "".join(f'hier_block -module "{name}"\n' for name in shared))
     harness = sorted((ROOT / "dv/harness").glob("*.cpp")) + sorted((ROOT / "dv/model").glob("*.cpp"))
@@ -616,9 +697,9 @@ def top_test(options, macros):
         text = log.read_text(errors="replace") if log.exists() else ""
         failures = [line for line in text.splitlines() if line.startswith("FAIL")]
         raise CheckError(f"{error}{': ' + failures[0] if failures else ''}")
-    cells = sum(len(re.findall(r"_ASAP7_75t_R\s", path.read_text(errors="replace"))) for path in files)
+    cells = hierarchy_cells(files, top)
     partial = f", RTL of {len(rtl)} modules" if rtl else ""
-    summary = (f"{top} {options.test}: {len(files)} netlist files, {cells} cell instances in the files{partial}, "
+    summary = (f"{top} {options.test}: {len(files)} netlist files, {cells} standard cells{partial}, "
                f"shared blocks {' '.join(shared) or 'none'}, build {build_seconds:.0f} s "
                f"(verilation {verilate_seconds + generate_seconds:.0f} s, C++ {compile_seconds:.0f} s), "
                f"peak {build_peak:.1f} GB, test {seconds:.0f} s, peak {peak:.1f} GB")
@@ -637,7 +718,8 @@ def main():
     parser.add_argument("units", nargs="*", help="units of the unit list (default: all for xcheck)")
     parser.add_argument("--build", choices=["inline", "offload"], default="inline", help="top of the top mode")
     parser.add_argument("--netlists", nargs="+", default=[],
-                        help="netlist files of the top, folders of them or lists of their paths")
+                        help="netlist files (of the top, or of one unit and its blocks in xcheck), folders "
+                             "of them or lists of their paths; xcheck then synthesizes nothing")
     parser.add_argument("--rtl", action="store_true",
                         help="top mode: take modules absent from the netlists from the RTL (a partial netlist top)")
     parser.add_argument("--test", default="e2e_small64_inline", help="harness test of the top mode")
