@@ -181,14 +181,16 @@ synth pnr:
 # -----------------------------------------------------------------------------
 # Gate-level simulation
 # -----------------------------------------------------------------------------
-# Both targets synthesize with syn/flow.sh into SYN_WORK and simulate the
+# make netlist and make xcheck synthesize with syn/flow.sh into SYN_WORK and simulate the
 # netlist in Icarus with the ASAP7 cell models and the RAM macro models. The
 # units and their control outputs are listed in dv/netlist/units.txt.
 # make netlist compares one unit's netlist with its RTL in Verilator on random
 # stimulus (UNIT, spb_offload_cpl by default). make xcheck starts every flop at
 # X and fails on a control output still unknown after reset (UNIT, or every
 # listed unit). The stimulus, outputs and logs go in the build folder's netlist
-# folder. ARGS=--reuse keeps a netlist in SYN_WORK that is newer than the RTL,
+# folder. A unit is synthesized with its default parameters, and
+# ARGS="--netlists <files>" checks given block netlists of a top instead.
+# ARGS=--reuse keeps a netlist in SYN_WORK that is newer than the RTL,
 # and ARGS=--simulator=verilator runs the netlist of make netlist in Verilator
 # with cell models written from the ASAP7 Liberty views.
 # make netlist_top builds the harness of one top (NETLIST_BUILD) in Verilator

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import concurrent.futures
 import gzip
 import os
 import random
@@ -148,6 +149,12 @@ LIBERTY_FILES = ["asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz", "asap7sc7p5t_INVBUF
                  "asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz"]
 
 
+def write_if_changed(path, text):
+    """Write a generated file only when its text changes, so make can reuse what was built from it."""
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+
+
 def liberty_groups(text, kind):
     """(name, body) of every group 'kind (name) { ... }' at the top level of text."""
     groups = []
@@ -240,7 +247,7 @@ def liberty_models(folder):
             lines += ["endmodule", ""]
             modules += lines
     path = folder / "asap7_cells.v"
-    path.write_text("\n".join(modules))
+    write_if_changed(path, "\n".join(modules))
     return [path]
 
 
@@ -504,8 +511,9 @@ def unparameterized(files, folder):
         # concatenations of the glue), so those are broken after each comma.
         text = "\n".join(line.replace(" , ", " ,\n") if len(line) > 10000 else line
                          for line in instance.sub(strip, text).split("\n"))
-        copy = folder / f"{index:02d}_{path.name}"
-        copy.write_text(text)
+        unique = [other.name for other in texts].count(path.name) == 1
+        copy = folder / (path.name if unique else f"{index:02d}_{path.name}")
+        write_if_changed(copy, text)
         copies.append(copy.resolve())
     return copies
 
@@ -638,11 +646,71 @@ def compare(unit, controls, options, cells, macros):
 # -----------------------------------------------------------------------------
 # Top-level test on the netlist
 # -----------------------------------------------------------------------------
-# The lane blocks are verilated once and shared by their eight instances, as in
-# the RTL top build.
-SHARED_BLOCKS = ["spb_fb_unit", "spb_vn_unit"]
+# The lane blocks are verilated once and shared by their instances (eight, and
+# sixteen of spb_gf_perm), as in the RTL top build.
+SHARED_BLOCKS = ["spb_fb_unit", "spb_vn_unit", "spb_decision", "spb_gf_perm"]
 TOP_BUILD_TIMEOUT = 3 * 3600
 TOP_TEST_TIMEOUT = 3600
+
+
+def block_libraries(top, files, models, folder, options):
+    """Verilate every block under the glue on its own into a library of the top.
+
+    Verilator's hierarchical mode first elaborates the whole netlist and runs
+    past 10 GB on a full top, so each block is verilated alone (with the
+    netlists below it) by --lib-create, the mechanism hierarchical mode uses,
+    and the glue instantiates the wrappers. Returns (block, wrapper,
+    archive) per block, the seconds and the peak memory in GB.
+    """
+    owner, bodies = {}, {}
+    for path in files:
+        for name, body in re.findall(r"^module\s+(\S+?)\s*\((.*?)^endmodule", path.read_text(),
+                                     re.MULTILINE | re.DOTALL):
+            owner[name], bodies[name] = path, body
+
+    def children(name):
+        found = set(re.findall(r"^\s+(\w+)\s+(?:\\\S+|\w+)\s*\(", bodies[name], re.MULTILINE))
+        return {child for child in found if child in bodies and child != name}
+
+    def subtree(name):
+        names = {name}
+        for child in children(name):
+            names |= subtree(child)
+        return names
+
+    if top not in bodies:
+        raise CheckError(f"no module {top} in the netlist files")
+    # The smallest block goes first to show the libraries link early, then the
+    # largest, so the longest builds overlap
+    blocks = sorted(children(top), key=lambda name: -len(bodies[name]))
+    blocks = blocks[-1:] + blocks[:-1]
+
+    def build(block):
+        obj = (folder / "blocks" / block).resolve()
+        obj.mkdir(parents=True, exist_ok=True)
+        sources = sorted({owner[name] for name in subtree(block)})
+        command = ["verilator", "--cc", "--build", "--lib-create", f"{block}_lib", "--top-module", block,
+                   "-Mdir", str(obj), "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique",
+                   "--x-assign", "unique", "-j", "1"] + VERILATOR_OPT
+        command += [str(path) for path in sources] + [str(path.resolve()) for path in models]
+        _, seconds, peak = run(command, ROOT, folder / f"block_{block}.log", timeout=TOP_BUILD_TIMEOUT)
+        say(f"top {top}: block {block} built in {seconds:.0f} s, peak {peak:.1f} GB")
+        # The wrapper is named after the library, and the glue names the block
+        wrapper = obj / f"{block}_lib.sv"
+        if not wrapper.exists():
+            raise CheckError(f"block {block}: no library wrapper {wrapper}")
+        renamed = obj / f"{block}.sv"
+        write_if_changed(renamed, re.sub(rf"^module {block}_lib\b", f"module {block}", wrapper.read_text(),
+                                         flags=re.MULTILINE))
+        return (block, renamed, obj / f"lib{block}_lib.a"), seconds, peak
+
+    start = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        results = list(pool.map(build, blocks))
+    for (block, wrapper, archive), _, _ in results:
+        if not wrapper.exists() or not archive.exists():
+            raise CheckError(f"block {block}: no library wrapper {wrapper.name} or archive {archive.name}")
+    return [result[0] for result in results], time.monotonic() - start, max(result[2] for result in results)
 
 
 def top_test(options, macros):
@@ -666,26 +734,39 @@ def top_test(options, macros):
 
     # Harness model from the netlist, without checkers or coverage
     model = (folder / "obj").resolve()
-    hier = folder / "hier.vlt"
-    hier.write_text("`verilator_config\n" + "".join(f'hier_block -module "{name}"\n' for name in shared))
+    cells = liberty_models(BUILD_DIR / "netlist" / "liberty")
     harness = sorted((ROOT / "dv/harness").glob("*.cpp")) + sorted((ROOT / "dv/model").glob("*.cpp"))
-    command = ["verilator", "--cc", "--exe", "--hierarchical", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--x-initial", "unique", "--x-assign", "unique", "--top-module", top, "-Mdir", str(model)]
+    flags = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
+             "+define+SPB_SYNTH_MACROS"]
+    command = ["verilator", "--cc", "--exe", "--top-module", top, "-Mdir", str(model)] + flags
     for include in ("dv/harness", "sw", "dv/model", "dv/tb/common"):
         command += ["-CFLAGS", f"-I{ROOT / include}"]
-    command += ["-CFLAGS", f"-DSPB_BUILD_{options.build.upper()}", "+define+SPB_SYNTH_MACROS", str(hier.resolve())]
-    command += [str(path) for path in rtl + files]
-    command += [str(path.resolve()) for path in liberty_models(BUILD_DIR / "netlist" / "liberty") + macros]
-    command += [str(path) for path in harness]
+    command += ["-CFLAGS", f"-DSPB_BUILD_{options.build.upper()}"]
+    libraries = []
+    if options.rtl:
+        hier = folder / "hier.vlt"
+        write_if_changed(hier, "`verilator_config\n" + "".join(f'hier_block -module "{name}"\n' for name in shared))
+        command += ["--hierarchical", str(hier.resolve())] + [str(path) for path in rtl + files]
+    else:
+        libraries, library_seconds, library_peak = block_libraries(top, files, cells + macros, folder, options)
+        glue = [path for path in files if re.search(rf"^module {top}\(", path.read_text(), re.MULTILINE)]
+        command += ["--build", "-j", str(options.jobs)] + VERILATOR_OPT + [str(path) for path in glue]
+        command += [str(wrapper) for _, wrapper, _ in libraries]
+        for _, _, archive in libraries:
+            command += ["-LDFLAGS", str(archive)]
+    command += [str(path.resolve()) for path in cells + macros] + [str(path) for path in harness]
     _, verilate_seconds, verilate_peak = run(command, ROOT, folder / "verilator.log", timeout=TOP_BUILD_TIMEOUT)
-    makefile = ["make", "-C", str(model), "-f", f"V{top}_hier.mk"]
-    _, generate_seconds, generate_peak = run(makefile + ["-j", "1", "hier_verilation"], ROOT,
-                                             folder / "hier_verilation.log", timeout=TOP_BUILD_TIMEOUT)
-    _, compile_seconds, compile_peak = run(makefile + ["-j", str(options.jobs), "hier_build"] +
-                                           VERILATOR_OPT[1].split(), ROOT, folder / "build.log",
-                                           timeout=TOP_BUILD_TIMEOUT)
-    build_seconds = verilate_seconds + generate_seconds + compile_seconds
-    build_peak = max(verilate_peak, generate_peak, compile_peak)
+    if options.rtl:
+        makefile = ["make", "-C", str(model), "-f", f"V{top}_hier.mk"]
+        _, library_seconds, library_peak = run(makefile + ["-j", "1", "hier_verilation"], ROOT,
+                                               folder / "hier_verilation.log", timeout=TOP_BUILD_TIMEOUT)
+        _, compile_seconds, compile_peak = run(makefile + ["-j", str(options.jobs), "hier_build"] +
+                                               VERILATOR_OPT[1].split(), ROOT, folder / "build.log",
+                                               timeout=TOP_BUILD_TIMEOUT)
+        verilate_seconds += compile_seconds
+        verilate_peak = max(verilate_peak, compile_peak)
+    build_seconds = verilate_seconds + library_seconds
+    build_peak = max(verilate_peak, library_peak)
 
     # Test, from a random start state
     command = [str(model / f"V{top}"), "--test", options.test, "--seed", str(options.seed),
@@ -697,11 +778,11 @@ def top_test(options, macros):
         text = log.read_text(errors="replace") if log.exists() else ""
         failures = [line for line in text.splitlines() if line.startswith("FAIL")]
         raise CheckError(f"{error}{': ' + failures[0] if failures else ''}")
-    cells = hierarchy_cells(files, top)
+    count = hierarchy_cells(files, top)
     partial = f", RTL of {len(rtl)} modules" if rtl else ""
-    summary = (f"{top} {options.test}: {len(files)} netlist files, {cells} standard cells{partial}, "
-               f"shared blocks {' '.join(shared) or 'none'}, build {build_seconds:.0f} s "
-               f"(verilation {verilate_seconds + generate_seconds:.0f} s, C++ {compile_seconds:.0f} s), "
+    blocks = f"{len(libraries)} block libraries" if libraries else f"shared blocks {' '.join(shared) or 'none'}"
+    summary = (f"{top} {options.test}: {len(files)} netlist files, {count} standard cells{partial}, {blocks}, "
+               f"build {build_seconds:.0f} s (blocks {library_seconds:.0f} s, top {verilate_seconds:.0f} s), "
                f"peak {build_peak:.1f} GB, test {seconds:.0f} s, peak {peak:.1f} GB")
     failures = [line for line in text.splitlines() if line.startswith("FAIL")]
     if failures or not any(line.startswith("PASS") for line in text.splitlines()):
