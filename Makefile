@@ -195,9 +195,9 @@ synth pnr:
 # with cell models written from the ASAP7 Liberty views.
 # make netlist_top builds the harness of one top (NETLIST_BUILD) in Verilator
 # from synthesized netlists (NETLISTS: files, folders or lists of paths) instead
-# of the RTL, without checkers or coverage, and runs one test (NETLIST_TEST)
-# from a random start state. ARGS=--rtl takes modules without a netlist from
-# the RTL.
+# of the RTL, without checkers or coverage, and runs one test (NETLIST_TEST).
+# Every block under the glue is verilated alone into a library. ARGS=--rtl
+# takes modules without a netlist from the RTL instead.
 NETLIST_UNIT  ?= $(or $(UNIT),spb_offload_cpl)
 NETLIST_BUILD ?= inline
 NETLIST_TEST  ?= e2e_small64_$(NETLIST_BUILD)

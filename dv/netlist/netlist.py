@@ -362,7 +362,7 @@ def testbench(unit, ports, checks, mode, cycles):
     return "\n".join(text)
 
 
-def run(command, folder, log, timeout=SIM_TIMEOUT, environment=None):
+def run(command, folder, log, timeout=SIM_TIMEOUT):
     """Run one tool under the address-space cap of MEMORY_GB.
 
     Returns its output, seconds and peak resident memory in GB (the largest
@@ -376,7 +376,7 @@ def run(command, folder, log, timeout=SIM_TIMEOUT, environment=None):
     start = time.monotonic()
     with open(log, "w") as output:
         process = subprocess.Popen(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, preexec_fn=cap, env=environment,
+                                   stdin=subprocess.DEVNULL, preexec_fn=cap,
                                    start_new_session=True)
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -768,7 +768,7 @@ def top_test(options, macros):
     build_seconds = verilate_seconds + library_seconds
     build_peak = max(verilate_peak, library_peak)
 
-    # Test, from a random start state
+    # Test, with the random initial state of the harness
     command = [str(model / f"V{top}"), "--test", options.test, "--seed", str(options.seed),
                "+verilator+rand+reset+2", f"+verilator+seed+{options.seed}"]
     log = folder / f"{options.test}.log"
