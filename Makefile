@@ -11,7 +11,7 @@ ARGS   ?=
 YOSYS := TMPDIR=/tmp yosys
 
 .PHONY: all lint elab test mutants clean format soak
-.PHONY: accuracy coverage formal synth pnr netlist xcheck help
+.PHONY: accuracy coverage formal synth pnr netlist xcheck netlist_top help
 
 all: lint elab test
 
@@ -183,21 +183,37 @@ synth pnr:
 # -----------------------------------------------------------------------------
 # Gate-level simulation
 # -----------------------------------------------------------------------------
-# Both targets synthesize with syn/flow.sh into SYN_WORK and simulate the
+# make netlist and make xcheck synthesize with syn/flow.sh into SYN_WORK and simulate the
 # netlist in Icarus with the ASAP7 cell models and the RAM macro models. The
 # units and their control outputs are listed in dv/netlist/units.txt.
 # make netlist compares one unit's netlist with its RTL in Verilator on random
 # stimulus (UNIT, spb_offload_cpl by default). make xcheck starts every flop at
 # X and fails on a control output still unknown after reset (UNIT, or every
 # listed unit). The stimulus, outputs and logs go in the build folder's netlist
-# folder. ARGS=--reuse keeps a netlist in SYN_WORK that is newer than the RTL.
-NETLIST_UNIT ?= $(or $(UNIT),spb_offload_cpl)
+# folder. A unit is synthesized with its default parameters, and
+# ARGS="--netlists <files>" checks given block netlists of a top instead.
+# ARGS=--reuse keeps a netlist in SYN_WORK that is newer than the RTL,
+# and ARGS=--simulator=verilator runs the netlist of make netlist in Verilator
+# with cell models written from the ASAP7 Liberty views.
+# make netlist_top builds the harness of one top (NETLIST_BUILD) in Verilator
+# from synthesized netlists (NETLISTS: files, folders or lists of paths) instead
+# of the RTL, without checkers or coverage, and runs one test (NETLIST_TEST).
+# Every block under the glue is verilated alone into a library. ARGS=--rtl
+# takes modules without a netlist from the RTL instead.
+NETLIST_UNIT  ?= $(or $(UNIT),spb_offload_cpl)
+NETLIST_BUILD ?= inline
+NETLIST_TEST  ?= e2e_small64_$(NETLIST_BUILD)
+NETLISTS      ?=
 
 netlist:
 	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py compare $(NETLIST_UNIT) $(ARGS)
 
 xcheck:
 	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py xcheck $(UNIT) $(ARGS)
+
+netlist_top:
+	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py top --build $(NETLIST_BUILD) --test $(NETLIST_TEST) \
+	  --netlists $(NETLISTS) $(ARGS)
 
 # -----------------------------------------------------------------------------
 # Formal proofs
@@ -233,4 +249,5 @@ help:
 	@echo "make pnr        ASAP7 layout (UNIT=<module> for one unit)"
 	@echo "make netlist    netlist of UNIT in Icarus against its RTL (spb_offload_cpl by default)"
 	@echo "make xcheck     netlist started from X, control outputs known after reset"
+	@echo "make netlist_top one top-level test on the netlists of a top (NETLISTS) in Verilator"
 	@echo "make clean      remove the build folder"
