@@ -196,14 +196,15 @@ synth pnr:
 # and ARGS=--simulator=verilator runs the netlist of make netlist in Verilator
 # with cell models written from the ASAP7 Liberty views.
 # make netlist_top builds the harness of one top (NETLIST_BUILD) in Verilator
-# from synthesized netlists (NETLISTS: files, folders or lists of paths) instead
-# of the RTL, without checkers or coverage, and runs one test (NETLIST_TEST).
+# from synthesized netlists (NETLISTS: files, folders or lists of paths, by
+# default the block netlists that make synth leaves for the top) instead of the
+# RTL, without checkers or coverage, and runs one test (NETLIST_TEST).
 # Every block under the glue is verilated alone into a library. ARGS=--rtl
 # takes modules without a netlist from the RTL instead.
 NETLIST_UNIT  ?= $(or $(UNIT),spb_offload_cpl)
 NETLIST_BUILD ?= inline
 NETLIST_TEST  ?= e2e_small64_$(NETLIST_BUILD)
-NETLISTS      ?=
+NETLISTS      ?= $(or $(SYN_WORK),/tmp/spb_syn)/spb_$(NETLIST_BUILD)/netlists
 
 netlist:
 	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py compare $(NETLIST_UNIT) $(ARGS)
