@@ -63,11 +63,22 @@ stage and decode while up to five finished frames wait for their outputs.
 
 The message memory has 8 banks of 1,024 words of 256 bits, 8,192 words in all, in 32
 pages of 256 words. Word address bits 2:0 select the bank. A frame needs (N + E).w words,
-with w = 1 for n_m up to 16 and w = 2 above, rounded up to whole pages. A frame is
-placed on a run of consecutive free pages (modulo 32). Its channel message of column v
-starts at word v.w and the C2V message of edge e at word (N + e).w, both relative to the
-frame's first page. Word 0 of a message holds entries 0 to 15 and the compensation
-value, word 1 entries 16 to 31.
+with w = 1 for n_m up to 16 and w = 2 above, rounded up to whole pages, and its pages
+can lie anywhere in the memory. Every requester addresses the frame's own message space
+with the 16-bit address below. The C2V message of edge e starts at word e.w of this
+space and the channel message of column v at word (E + v).w. Word 0 of a message holds
+entries 0 to 15 and the compensation value, word 1 entries 16 to 31.
+
+The fields of a message address are listed below.
+
+==========  ==================  ==========================================
+Bits        Field               Use
+==========  ==================  ==========================================
+15:13       frame               row of the page table
+12:8        page of the frame   entry of the page table
+7:3         word of the page    row within the physical page
+2:0         word of the page    bank
+==========  ==================  ==========================================
 
 ================  =============  =======================================
 Bits of a word    Word 0         Word 1
@@ -82,20 +93,27 @@ Entry k of word 0 occupies bits 15.k + 14 to 15.k, symbol in the upper 8 bits.
 The largest frame, GF(64) with N = 682, E = 2,728 and n_m = 32, takes 27 pages. The test
 code takes 3 pages, so many of its frames fit.
 
-The page allocator (``spb_page_alloc``) serves the frame at the head of the staging
-order. It tests one start page per cycle against the map, beginning behind the last run
-it handed out, and holds the first start that fits until the frame stages. Frames that
-end in job order therefore get their pages cyclically. A frame returns its pages when
-it finishes decoding or is aborted before it decodes, one frame per cycle and in any
-order. A frame waits to stage while no run of free pages is long enough. Two frames
-whose pages add up to more than 32 never hold pages at the same time, and free pages
-split into short runs hold back a large frame until a neighbouring frame ends.
+The message memory translates the page of the frame into a physical page through a
+page table of 8 frames by 32 entries of 5 bits, at the input queue of every requester.
+The bank bits lie below the page, so translation leaves the bank unchanged, and a
+queued request keeps its physical page even if the table changes behind it.
+
+The page allocator (``spb_page_alloc``) keeps a free-page map and the owning frame of
+every page. The frame at the head of the staging order takes the lowest free page, one
+page per cycle, and writes it into the page table as its next page of the frame. It
+keeps the pages it holds while it waits for more, and it can stage in the second cycle
+after it has taken its last page, once the table write of that page has landed. A frame
+therefore stages as soon as the free pages number at least its page count, whatever
+their placement. A frame returns its pages when it finishes decoding or is aborted
+before it decodes. Every page whose owner is that frame goes back to the map in one
+cycle, frames one per cycle and in any order. Two frames whose pages add up to more
+than 32 never hold pages at the same time.
 
 2.2 Staging
 -----------
 
 When a job reaches the core, the scheduler allocates a frame identifier and its pages
-(waiting while no run of free pages is long enough), and starts the former. The former
+(waiting while fewer pages are free than the frame needs), and starts the former. The former
 builds the log and antilog tables of the frame's polynomial in q - 1 cycles while it
 already takes the combined LLR stream, then sends the frame's inverse table as
 (a, inverse) pairs in ascending order of a. It turns the LLR stream into channel
@@ -154,15 +172,17 @@ iterations.
 Measure                                Cycles
 =====================================  ==========
 Layer latency, average                 132.1
-Layer latency, maximum                 153
-Codeword interval, average             3,007
+Layer latency, maximum                 152
+Codeword interval, average             3,033
 =====================================  ==========
 
 For lanes 0 and 7 the average time from issue to the last C2V message is about 108
 cycles. Of these, the reads take about 20 cycles up to the last VN input of a row,
 because the eight lanes contend for the banks of the message memory. The VN step and
 the multiply take 25 cycles, the FB unit 58 to 82 cycles from the last input of a row
-to its last output, and the divide and the C2V write 3 cycles. The decision and the
+to its last output, and the divide and the C2V write 4 cycles. Each lane's C2V write
+passes a two-entry queue in ``spb_c2v_write`` before the message memory port, so that
+no path runs from the lane inputs to the memory. The decision and the
 row check add about 20 cycles after the last C2V message.
 
 2.4 Hazards and retirement
@@ -343,6 +363,7 @@ where the banks are accessed in the same cycle.
 Memory                 Organization                                Macros
 =====================  ==========================================  ===========================
 Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7_256x256
+Message page table     8 frames x 32 entries x 5 bits              registers
 Profile edge tables    16 copies x 384 words x 256 bits            16 x 2 x fakeram7_256x256
 Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
 Decision hold          8 lanes x 256 words x 18 bits, 1R1W         16 x fakeregfile_128x64
@@ -364,10 +385,12 @@ FB message stores      8 lanes x 5 banks x 128 words x 487 bits    320 x fakereg
 The banks have these reasons. Every lane hands in a decision in the same cycle, so the
 decision hold has one memory per lane, shared by the two slots. A frame belongs to the
 former, one slot or the output stage at a time, and all four work in the same cycle, so
-the decision buffer has one RAM per frame. The inverse tables of all frames share one RAM
-with the frame in the address, and each slot reads its own copy because both slots look
-up an inverse in the same cycle. Every lane can pop its own queue in the same cycle. The two slots can decode
-frames of different profiles, so each keeps the column weights of its own frame.
+the decision buffer has one RAM per frame. The inverse tables of all frames share one
+RAM with the frame in the address, and each slot reads its own copy because both slots
+look up an inverse in the same cycle. All 17 requesters of the message memory translate
+their pages in the same cycle, so the page table has one select per requester. Every
+lane can pop its own queue in the same cycle. The two slots can decode frames of
+different profiles, so each keeps the column weights of its own frame.
 
 A decision buffer word holds eight consecutive columns, the group that the output stage
 reads. The former and the retirement walk write single columns, and the RAMs have no

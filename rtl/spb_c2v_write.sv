@@ -29,7 +29,7 @@ module spb_c2v_write
   // Lane write ports of the message memory
   output logic          [NUM_LANES-1:0]                mem_wr_valid,
   input  logic          [NUM_LANES-1:0]                mem_wr_ready,
-  output logic          [NUM_LANES-1:0][   MSG_AW-1:0] mem_wr_addr,
+  output logic          [NUM_LANES-1:0][ MSG_VA_W-1:0] mem_wr_addr,
   output spb_msg_word_t [NUM_LANES-1:0]                mem_wr_data,
   output logic          [NUM_LANES-1:0][WR_USER_W-1:0] mem_wr_user,
   input  logic          [NUM_LANES-1:0][WR_USER_W-1:0] mem_wr_done_user,
@@ -133,12 +133,23 @@ module spb_c2v_write
   // ---------------------------------------------------------------------------
   // C2V writes, one or two words per message
   // ---------------------------------------------------------------------------
+  // Each lane's write goes through a two-entry queue, so that no path runs from
+  // the lane inputs to the message memory port and ready stays registered.
+  typedef struct packed {
+    logic [MSG_VA_W-1:0]  addr;
+    spb_msg_word_t        data;
+    logic [WR_USER_W-1:0] user;
+  } write_t;
+
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-    logic            word_q;
-    logic            last_word;
-    spb_frame_info_t info;
-    slot_match_t     match;
+    logic              word_q;
+    logic              last_word;
+    spb_frame_info_t   info;
+    slot_match_t       match;
     logic [HOLD_W-1:0] hold;
+    logic              push_ready;
+    write_t            push_entry;
+    write_t            pop_entry;
 
     assign info      = frame_info[c2v_tag[l].frame];
     assign last_word = !info.cfg.wide || word_q;
@@ -146,20 +157,39 @@ module spb_c2v_write
     assign hold      = hold_index(c2v_tag[l].iter[HOLD_W-1:0], c2v_tag[l].layer[HOLD_W-1:0],
                                   info.layers[HOLD_W-1:0]) + frame_base_q[c2v_tag[l].frame];
 
-    assign c2v_found[l]    = match.found;
-    assign mem_wr_valid[l] = c2v_valid[l];
-    assign mem_wr_addr[l]  = msg_word_addr(info.c2v_base, c2v_tag[l].edge_id, info.cfg.wide, word_q);
-    assign mem_wr_data[l]  = msg_to_word(c2v_msg[l], word_q);
-    assign mem_wr_user[l]  = {match.slot, hold, last_word};
-    assign c2v_ready[l]    = mem_wr_ready[l] && last_word;
+    assign push_entry.addr = {c2v_tag[l].frame, msg_offset(c2v_tag[l].edge_id, info.cfg.wide, word_q)};
+    assign push_entry.data = msg_to_word(c2v_msg[l], word_q);
+    assign push_entry.user = {match.slot, hold, last_word};
+
+    assign c2v_found[l] = match.found;
+    assign c2v_ready[l] = push_ready && last_word;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         word_q <= 1'b0;
-      end else if (mem_wr_valid[l] && mem_wr_ready[l]) begin
+      end else if (c2v_valid[l] && push_ready) begin
         word_q <= !last_word;
       end
     end
+
+    spb_core_fifo #(
+      .T    (write_t),
+      .DEPTH(2)
+    ) u_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push_valid(c2v_valid[l]),
+      .push_ready(push_ready),
+      .push_data (push_entry),
+      .pop_valid (mem_wr_valid[l]),
+      .pop_ready (mem_wr_ready[l]),
+      .pop_data  (pop_entry)
+    );
+
+    assign mem_wr_addr[l] = pop_entry.addr;
+    assign mem_wr_data[l] = pop_entry.data;
+    assign mem_wr_user[l] = pop_entry.user;
   end
 
 endmodule

@@ -39,8 +39,7 @@ package spb_core_pkg;
     logic [EDGE_CNT_W-1:0]   edges;
     logic [LAYER_W-1:0]      layers;
     logic [ITER_W-1:0]       iter_limit;
-    logic [MSG_AW-1:0]       chan_base;     // word of channel message 0
-    logic [MSG_AW-1:0]       c2v_base;      // word of C2V message 0
+    logic [MSG_AW-1:0]       chan_base;     // word of channel message 0 in the frame
   } spb_frame_info_t;
 
   // ---------------------------------------------------------------------------
@@ -99,21 +98,16 @@ package spb_core_pkg;
     return word;
   endfunction
 
-  // Word address of message index in a frame area, one or two words each
-  function automatic logic [MSG_AW-1:0] msg_addr(input logic [MSG_AW-1:0] base, input logic [EDGE_W-1:0] index,
-                                                 input logic wide);
-    logic [MSG_AW-1:0] offset;
-    offset = wide ? {index, 1'b0} : {1'b0, index};
-    return base + offset;
+  // Word of a message in the frame, one or two words each. Only a wide message
+  // has a second word, so the word select fills the low bit.
+  function automatic logic [MSG_AW-1:0] msg_offset(input logic [EDGE_W-1:0] index, input logic wide, input logic upper);
+    return wide ? {index, upper} : {1'b0, index};
   endfunction
 
-  // Word address of one word of a message. Only a wide message has a second
-  // word, so the word select fills the low offset bit and needs no second add.
+  // Word address of one word of a message behind an area base
   function automatic logic [MSG_AW-1:0] msg_word_addr(input logic [MSG_AW-1:0] base, input logic [EDGE_W-1:0] index,
                                                       input logic wide, input logic upper);
-    logic [MSG_AW-1:0] offset;
-    offset = wide ? {index, upper} : {1'b0, index};
-    return base + offset;
+    return base + msg_offset(index, wide, upper);
   endfunction
 
   // Global layer sequence modulo HOLD_SLOTS, (iter.L + layer) mod 8, from the

@@ -131,17 +131,21 @@ module spb_dec_core
   // ---------------------------------------------------------------------------
   logic            [NUM_LANES-1:0]               mem_rd_valid;
   logic            [NUM_LANES-1:0]               mem_rd_ready;
-  logic            [NUM_LANES-1:0][MSG_AW-1:0]   mem_rd_addr;
+  logic            [NUM_LANES-1:0][MSG_VA_W-1:0] mem_rd_addr;
   logic            [NUM_LANES-1:0]               mem_rsp_valid;
   logic            [NUM_LANES-1:0]               mem_rsp_ready;
   spb_msg_word_t   [NUM_LANES-1:0]               mem_rsp_data;
   logic            [NUM_WR-1:0]                  mem_wr_valid;
   logic            [NUM_WR-1:0]                  mem_wr_ready;
-  logic            [NUM_WR-1:0][MSG_AW-1:0]      mem_wr_addr;
+  logic            [NUM_WR-1:0][MSG_VA_W-1:0]    mem_wr_addr;
   spb_msg_word_t   [NUM_WR-1:0]                  mem_wr_data;
   logic            [NUM_WR-1:0][WR_USER_W-1:0]   mem_wr_user;
   logic            [NUM_WR-1:0]                  mem_wr_done;
   logic            [NUM_WR-1:0][WR_USER_W-1:0]   mem_wr_done_user;
+  logic                                          map_valid;
+  logic            [FRAME_W-1:0]                 map_frame;
+  logic            [MSG_PAGE_W-1:0]              map_index;
+  logic            [MSG_PAGE_W-1:0]              map_page;
 
   logic            [NUM_LANES-1:0]               vn_valid;
   logic            [NUM_LANES-1:0]               vn_ready;
@@ -226,6 +230,10 @@ module spb_dec_core
     .mem_wr_user     (mem_wr_user),
     .mem_wr_done     (mem_wr_done),
     .mem_wr_done_user(mem_wr_done_user),
+    .map_valid       (map_valid),
+    .map_frame       (map_frame),
+    .map_index       (map_index),
+    .map_page        (map_page),
     .vn_valid        (vn_valid),
     .vn_ready        (vn_ready),
     .vn_channel      (vn_channel),
@@ -283,7 +291,11 @@ module spb_dec_core
     .wr_req_data (mem_wr_data),
     .wr_req_user (mem_wr_user),
     .wr_done     (mem_wr_done),
-    .wr_done_user(mem_wr_done_user)
+    .wr_done_user(mem_wr_done_user),
+    .map_valid   (map_valid),
+    .map_frame   (map_frame),
+    .map_index   (map_index),
+    .map_page    (map_page)
   );
 
   // ---------------------------------------------------------------------------

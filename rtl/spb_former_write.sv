@@ -21,7 +21,7 @@ module spb_former_write
   // Former write port of the message memory
   output logic                           mem_wr_valid,
   input  logic                           mem_wr_ready,
-  output logic          [    MSG_AW-1:0] mem_wr_addr,
+  output logic          [  MSG_VA_W-1:0] mem_wr_addr,
   output spb_msg_word_t                  mem_wr_data,
   output logic          [ WR_USER_W-1:0] mem_wr_user,
   input  logic                           mem_wr_done,
@@ -56,7 +56,7 @@ module spb_former_write
   assign chan_last_word = !chan_info.cfg.wide || chan_word_q;
 
   assign mem_wr_valid = chan_valid;
-  assign mem_wr_addr  = msg_word_addr(chan_info.chan_base, EDGE_W'(chan_col), chan_info.cfg.wide, chan_word_q);
+  assign mem_wr_addr  = {chan_frame, msg_word_addr(chan_info.chan_base, EDGE_W'(chan_col), chan_info.cfg.wide, chan_word_q)};
   assign mem_wr_data  = msg_to_word(chan_msg, chan_word_q);
   assign mem_wr_user  = WR_USER_W'(chan_frame);
   assign chan_ready   = mem_wr_ready && chan_last_word;

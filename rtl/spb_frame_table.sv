@@ -58,6 +58,12 @@ module spb_frame_table
   // Frame records
   output spb_frame_info_t [NUM_FRAMES-1:0] frame_info,
 
+  // Page table writes
+  output logic                  map_valid,
+  output logic [   FRAME_W-1:0] map_frame,
+  output logic [MSG_PAGE_W-1:0] map_index,
+  output logic [MSG_PAGE_W-1:0] map_page,
+
   // Copy release
   output logic              rel_valid,
   output logic [COPY_W-1:0] rel_copy,
@@ -137,11 +143,9 @@ module spb_frame_table
   logic [FRAME_W-1:0]     stage_head;
   logic                   stage_fire;
   logic                   alloc_ready;
-  logic [MSG_PAGE_W-1:0]  alloc_base;
   logic [NUM_FRAMES-1:0]  page_pick;
   logic                   page_free_valid;
-  logic [MSG_PAGE_W-1:0]  page_free_base;
-  logic [PAGE_CNT_W-1:0]  page_free_count;
+  logic [FRAME_W-1:0]     page_free_frame;
   logic                   stage_queue_ready;
   logic                   input_queue_ready;
   logic                   input_valid;
@@ -245,13 +249,16 @@ module spb_frame_table
     .clk        (clk),
     .rst_n      (rst_n),
     .req_valid  (stage_head_valid),
+    .req_frame  (stage_head),
     .req_pages  (pages_q[stage_head]),
     .grant_valid(alloc_ready),
-    .grant_base (alloc_base),
     .grant_take (stage_fire),
     .free_valid (page_free_valid),
-    .free_base  (page_free_base),
-    .free_pages (page_free_count)
+    .free_frame (page_free_frame),
+    .map_valid  (map_valid),
+    .map_frame  (map_frame),
+    .map_index  (map_index),
+    .map_page   (map_page)
   );
 
   assign stage_valid = stage_head_valid && alloc_ready && input_queue_ready;
@@ -387,12 +394,10 @@ module spb_frame_table
   // finished frame is read again, because the output reads the decision buffer.
   always_comb begin
     page_pick       = page_pend_q & (~page_pend_q + 1'b1);
-    page_free_base  = '0;
-    page_free_count = '0;
+    page_free_frame = '0;
     for (int f = 0; f < NUM_FRAMES; f++) begin
       if (page_pick[f]) begin
-        page_free_base  = info_q[f].chan_base[MSG_AW-1:PAGE_SHIFT];
-        page_free_count = pages_q[f];
+        page_free_frame = page_free_frame | FRAME_W'(unsigned'(f));
       end
     end
   end
@@ -481,17 +486,12 @@ module spb_frame_table
       info_q[free_frame].edges       <= job_hdr.edges;
       info_q[free_frame].layers      <= job_der.layers;
       info_q[free_frame].iter_limit  <= job_hdr.iter_limit;
+      info_q[free_frame].chan_base   <= MSG_AW'(job_hdr.edges) << (job_hdr.nm > NM_NARROW);
       pages_q[free_frame]            <= PAGE_CNT_W'((job_words + PAGE_ROUND) >> PAGE_SHIFT);
       status_q[free_frame]           <= ST_ABORTED;
       iters_q[free_frame]            <= '0;
       cause_q[free_frame]            <= CAUSE_NONE;
       llr_cause_q[free_frame]        <= CAUSE_NONE;
-    end
-    if (stage_fire) begin
-      info_q[stage_head].chan_base <= {alloc_base, {PAGE_SHIFT{1'b0}}};
-      info_q[stage_head].c2v_base  <= msg_addr({alloc_base, {PAGE_SHIFT{1'b0}}},
-                                               EDGE_W'(info_q[stage_head].n),
-                                               info_q[stage_head].cfg.wide);
     end
     if (llr_fire && llr_end && llr_abort && input_valid) begin
       llr_cause_q[input_frame] <= llr_cause;

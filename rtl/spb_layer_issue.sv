@@ -264,9 +264,9 @@ module spb_layer_issue
       p1_edge_q.sib_count  <= edge_in.sib_count;
       p1_hold_q  <= mid_q ? hold_q : seq_q[HOLD_W-1:0];
       p1_first_q <= !mid_q;
-      p1_chan_q  <= msg_addr(info_q.chan_base, EDGE_W'(edge_in.col), wide);
+      p1_chan_q  <= msg_word_addr(info_q.chan_base, EDGE_W'(edge_in.col), wide, 1'b0);
       for (int k = 0; k < SIB_MAX; k++) begin
-        p1_sib_q[k] <= msg_addr(info_q.c2v_base, edge_in.sib[k], wide);
+        p1_sib_q[k] <= msg_offset(edge_in.sib[k], wide, 1'b0);
       end
     end
   end

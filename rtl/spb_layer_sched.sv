@@ -73,17 +73,23 @@ module spb_layer_sched
   // Message memory: lane reads, lane C2V writes and the former's writes
   output logic          [NUM_LANES-1:0]                mem_rd_valid,
   input  logic          [NUM_LANES-1:0]                mem_rd_ready,
-  output logic          [NUM_LANES-1:0][   MSG_AW-1:0] mem_rd_addr,
+  output logic          [NUM_LANES-1:0][ MSG_VA_W-1:0] mem_rd_addr,
   input  logic          [NUM_LANES-1:0]                mem_rsp_valid,
   output logic          [NUM_LANES-1:0]                mem_rsp_ready,
   input  spb_msg_word_t [NUM_LANES-1:0]                mem_rsp_data,
   output logic          [  NUM_LANES:0]                mem_wr_valid,
   input  logic          [  NUM_LANES:0]                mem_wr_ready,
-  output logic          [  NUM_LANES:0][   MSG_AW-1:0] mem_wr_addr,
+  output logic          [  NUM_LANES:0][ MSG_VA_W-1:0] mem_wr_addr,
   output spb_msg_word_t [  NUM_LANES:0]                mem_wr_data,
   output logic          [  NUM_LANES:0][WR_USER_W-1:0] mem_wr_user,
   input  logic          [  NUM_LANES:0]                mem_wr_done,
   input  logic          [  NUM_LANES:0][WR_USER_W-1:0] mem_wr_done_user,
+
+  // Page table writes of the message memory
+  output logic                  map_valid,
+  output logic [   FRAME_W-1:0] map_frame,
+  output logic [MSG_PAGE_W-1:0] map_index,
+  output logic [MSG_PAGE_W-1:0] map_page,
 
   // VN unit inputs
   output logic            [NUM_LANES-1:0]                vn_valid,
@@ -197,6 +203,10 @@ module spb_layer_sched
     .slot_status      (slot_status),
     .slot_iters       (slot_iters),
     .frame_info       (stage_info_all),
+    .map_valid        (map_valid),
+    .map_frame        (map_frame),
+    .map_index        (map_index),
+    .map_page         (map_page),
     .rel_valid        (rel_valid),
     .rel_copy         (rel_copy),
     .out_valid        (head_valid),

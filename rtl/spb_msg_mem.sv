@@ -16,9 +16,9 @@ module spb_msg_mem
   input logic rst_n,
 
   // Read requesters
-  input  logic [NUM_RD-1:0]             rd_req_valid,
-  output logic [NUM_RD-1:0]             rd_req_ready,
-  input  logic [NUM_RD-1:0][MSG_AW-1:0] rd_req_addr,
+  input  logic [NUM_RD-1:0]               rd_req_valid,
+  output logic [NUM_RD-1:0]               rd_req_ready,
+  input  logic [NUM_RD-1:0][MSG_VA_W-1:0] rd_req_addr,
 
   output logic          [NUM_RD-1:0] rd_rsp_valid,
   input  logic          [NUM_RD-1:0] rd_rsp_ready,
@@ -27,13 +27,19 @@ module spb_msg_mem
   // Write requesters
   input  logic          [NUM_WR-1:0]                wr_req_valid,
   output logic          [NUM_WR-1:0]                wr_req_ready,
-  input  logic          [NUM_WR-1:0][   MSG_AW-1:0] wr_req_addr,
+  input  logic          [NUM_WR-1:0][ MSG_VA_W-1:0] wr_req_addr,
   input  spb_msg_word_t [NUM_WR-1:0]                wr_req_data,
   input  logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_req_user,
 
   // A write is done once it holds its place in the bank queue
   output logic [NUM_WR-1:0]                wr_done,
-  output logic [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user
+  output logic [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user,
+
+  // Page table writes
+  input logic                  map_valid,
+  input logic [   FRAME_W-1:0] map_frame,
+  input logic [MSG_PAGE_W-1:0] map_index,
+  input logic [MSG_PAGE_W-1:0] map_page
 );
 
   localparam int NUM_REQ = NUM_RD + NUM_WR;
@@ -67,6 +73,34 @@ module spb_msg_mem
   } bank_req_t;
 
   // ---------------------------------------------------------------------------
+  // Page table
+  // ---------------------------------------------------------------------------
+  // Page i of frame f lies on physical page table_q[f][i]. The table stays in
+  // registers with one select per requester: it holds 1,280 bits, below the
+  // macro threshold, and all requesters translate in the same cycle.
+  logic [MSG_PAGE_W-1:0] table_q[NUM_FRAMES][MSG_PAGES];
+
+  always_ff @(posedge clk) begin
+    if (map_valid) begin
+      table_q[map_frame][map_index] <= map_page;
+    end
+  end
+
+  // Addresses of the requesters, translated before they are queued
+  logic [NUM_REQ-1:0][MSG_VA_W-1:0]   in_addr;
+  logic [NUM_REQ-1:0][MSG_PAGE_W-1:0] in_page;
+  logic [NUM_REQ-1:0]                 obs_push;
+
+  for (genvar q = 0; q < NUM_REQ; q++) begin : g_translate
+    if (q < NUM_RD) begin : g_rd
+      assign in_addr[q] = rd_req_addr[q];
+    end else begin : g_wr
+      assign in_addr[q] = wr_req_addr[q-NUM_RD];
+    end
+    assign in_page[q] = table_q[in_addr[q][MSG_VA_W-1:MSG_AW]][in_addr[q][MSG_AW-1:MSG_PAGE_AW]];
+  end
+
+  // ---------------------------------------------------------------------------
   // Requester input queues
   // ---------------------------------------------------------------------------
   mem_req_t [NUM_REQ-1:0] head;
@@ -93,13 +127,14 @@ module spb_msg_mem
     always_comb begin
       push_entry      = '0;
       push_entry.we   = 1'b0;
-      push_entry.row  = rd_req_addr[r][MSG_AW-1:BANK_W];
+      push_entry.row  = {in_page[r], rd_req_addr[r][MSG_PAGE_AW-1:BANK_W]};
       push_entry.bank = rd_req_addr[r][BANK_W-1:0];
       push_entry.id   = ID;
       push_entry.slot = rob_tail_q[r];
     end
 
     assign rd_req_ready[r] = rd_in_ready[r] && (rob_count_q[r] != ROB_FULL);
+    assign obs_push[r]     = rd_req_valid[r] && rd_req_ready[r];
 
     spb_core_fifo #(
       .T    (mem_req_t),
@@ -125,7 +160,7 @@ module spb_msg_mem
     always_comb begin
       push_entry      = '0;
       push_entry.we   = 1'b1;
-      push_entry.row  = wr_req_addr[w][MSG_AW-1:BANK_W];
+      push_entry.row  = {in_page[NUM_RD+w], wr_req_addr[w][MSG_PAGE_AW-1:BANK_W]};
       push_entry.bank = wr_req_addr[w][BANK_W-1:0];
       push_entry.data = wr_req_data[w];
       push_entry.id   = ID;
@@ -147,7 +182,8 @@ module spb_msg_mem
       .pop_data  (head[NUM_RD+w])
     );
 
-    assign wr_done[w]      = head_pop[NUM_RD+w];
+    assign obs_push[NUM_RD+w] = wr_req_valid[w] && wr_req_ready[w];
+    assign wr_done[w]        = head_pop[NUM_RD+w];
     assign wr_done_user[w] = head[NUM_RD+w].user;
   end
 

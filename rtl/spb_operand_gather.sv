@@ -15,12 +15,12 @@ module spb_operand_gather
   input  spb_lane_edge_t [NUM_DEC_SLOTS-1:0] src_edge,
 
   // Message memory read port
-  output logic                       rd_req_valid,
-  input  logic                       rd_req_ready,
-  output logic          [MSG_AW-1:0] rd_req_addr,
-  input  logic                       rd_rsp_valid,
-  output logic                       rd_rsp_ready,
-  input  spb_msg_word_t              rd_rsp_data,
+  output logic                         rd_req_valid,
+  input  logic                         rd_req_ready,
+  output logic          [MSG_VA_W-1:0] rd_req_addr,
+  input  logic                         rd_rsp_valid,
+  output logic                         rd_rsp_ready,
+  input  spb_msg_word_t                rd_rsp_data,
 
   // VN unit input
   output logic                            vn_valid,
@@ -119,7 +119,7 @@ module spb_operand_gather
         base = cur.sib_addr[k-1];
       end
     end
-    rd_req_addr = base + MSG_AW'(req_word_q);
+    rd_req_addr = {cur.tag.frame, base + MSG_AW'(req_word_q)};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -175,6 +175,7 @@ package spb_pkg;
   localparam int MSG_PAGE_WORDS = 256;
   localparam int MSG_PAGES = MSG_WORDS / MSG_PAGE_WORDS;  // 32
   localparam int MSG_PAGE_W = 5;
+  localparam int MSG_PAGE_AW = 8;  // word of a page
   localparam int MSG_FRAME_PAGES = 27;  // (682 + 2,728).2 words
 
   typedef logic [MSG_WORD_W-1:0] spb_msg_word_t;
@@ -202,6 +203,9 @@ package spb_pkg;
   // Frames in the core: staging, two decoding, finished and waiting for output
   localparam int NUM_FRAMES = 8;
   localparam int FRAME_W = 3;
+
+  // Message address of a requester: frame, page of the frame, word of the page
+  localparam int MSG_VA_W = FRAME_W + MSG_AW;
 
   // Position of one edge in the layer pipeline
   typedef struct packed {

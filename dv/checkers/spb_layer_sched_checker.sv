@@ -44,10 +44,10 @@ module spb_layer_sched_checker
   // Message memory requests
   input logic          [NUM_LANES-1:0]                mem_rd_valid,
   input logic          [NUM_LANES-1:0]                mem_rd_ready,
-  input logic          [NUM_LANES-1:0][   MSG_AW-1:0] mem_rd_addr,
+  input logic          [NUM_LANES-1:0][ MSG_VA_W-1:0] mem_rd_addr,
   input logic          [  NUM_LANES:0]                mem_wr_valid,
   input logic          [  NUM_LANES:0]                mem_wr_ready,
-  input logic          [  NUM_LANES:0][   MSG_AW-1:0] mem_wr_addr,
+  input logic          [  NUM_LANES:0][ MSG_VA_W-1:0] mem_wr_addr,
   input spb_msg_word_t [  NUM_LANES:0]                mem_wr_data,
   input logic          [  NUM_LANES:0][WR_USER_W-1:0] mem_wr_user,
   input logic          [  NUM_LANES:0]                mem_wr_done,
@@ -114,13 +114,16 @@ module spb_layer_sched_checker
   write_t accepted_q [NUM_LANES][$];
   int     retire_next [NUM_DEC_SLOTS];
 
-  function automatic bit c2v_edge(input spb_frame_info_t info, input logic [MSG_AW-1:0] addr, output int edge_index);
-    logic [MSG_AW-1:0] offset;
-    int                words;
-    offset = addr - info.c2v_base;
-    words  = int'(info.edges) << info.cfg.wide;
-    edge_index = info.cfg.wide ? int'(offset) >> 1 : int'(offset);
-    return int'(offset) < words;
+  // C2V messages lie at the start of a frame's message space
+  function automatic bit c2v_edge(input spb_frame_info_t [NUM_FRAMES-1:0] info, input logic [MSG_VA_W-1:0] addr,
+                                  output int frame, output int edge_index);
+    int offset;
+    int words;
+    frame      = int'(addr[MSG_VA_W-1:MSG_AW]);
+    offset     = int'(addr[MSG_AW-1:0]);
+    words      = int'(info[frame].edges) << info[frame].cfg.wide;
+    edge_index = info[frame].cfg.wide ? offset >> 1 : offset;
+    return offset < words;
   endfunction
 
   always @(posedge clk) begin
@@ -140,19 +143,12 @@ module spb_layer_sched_checker
       // Sibling reads
       for (int l = 0; l < NUM_LANES; l++) begin
         if (mem_rd_valid[l] && mem_rd_ready[l]) begin
-          for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-            int e;
-            if (slot_busy[s] && c2v_edge(frame_info[slot_frame[s]], mem_rd_addr[l], e)) begin
-              a_no_stale_read :
-              assert (!pending[slot_frame[s]][e])
-              else
-                $error(
-                    "lane %0d reads the C2V message of edge %0d of frame %0d while its write is pending",
-                    l,
-                    e,
-                    slot_frame[s]
-                );
-            end
+          int f;
+          int e;
+          if (c2v_edge(frame_info, mem_rd_addr[l], f, e)) begin
+            a_no_stale_read :
+            assert (!pending[f][e])
+            else $error("lane %0d reads the C2V message of edge %0d of frame %0d while its write is pending", l, e, f);
           end
         end
       end
@@ -175,7 +171,14 @@ module spb_layer_sched_checker
           end
         end
         if (mem_wr_valid[l] && mem_wr_ready[l]) begin
-          accepted_q[l].push_back('{frame: c2v_tag[l].frame, edge_id: c2v_tag[l].edge_id, last: mem_wr_user[l][0]});
+          int  f;
+          int  e;
+          bit  is_c2v;
+          is_c2v = c2v_edge(frame_info, mem_wr_addr[l], f, e);
+          a_c2v_area :
+          assert (is_c2v)
+          else $error("lane %0d writes word %0h outside the C2V messages of its frame", l, mem_wr_addr[l]);
+          accepted_q[l].push_back('{frame: FRAME_W'(f), edge_id: EDGE_W'(e), last: mem_wr_user[l][0]});
         end
       end
 

@@ -22,5 +22,12 @@ bind spb_msg_mem spb_msg_mem_checker #(
   .wr_req_data (wr_req_data),
   .wr_req_user (wr_req_user),
   .wr_done     (wr_done),
-  .wr_done_user(wr_done_user)
+  .wr_done_user(wr_done_user),
+  .map_valid   (map_valid),
+  .map_frame   (map_frame),
+  .map_index   (map_index),
+  .map_page    (map_page),
+  .in_push     (obs_push),
+  .in_addr     (in_addr),
+  .in_page     (in_page)
 );

@@ -14,18 +14,67 @@ module spb_msg_mem_checker
   input logic                                      rst_n,
   input logic          [NUM_RD-1:0]                rd_req_valid,
   input logic          [NUM_RD-1:0]                rd_req_ready,
-  input logic          [NUM_RD-1:0][   MSG_AW-1:0] rd_req_addr,
+  input logic          [NUM_RD-1:0][ MSG_VA_W-1:0] rd_req_addr,
   input logic          [NUM_RD-1:0]                rd_rsp_valid,
   input logic          [NUM_RD-1:0]                rd_rsp_ready,
   input spb_msg_word_t [NUM_RD-1:0]                rd_rsp_data,
   input logic          [NUM_WR-1:0]                wr_req_valid,
   input logic          [NUM_WR-1:0]                wr_req_ready,
-  input logic          [NUM_WR-1:0][   MSG_AW-1:0] wr_req_addr,
+  input logic          [NUM_WR-1:0][ MSG_VA_W-1:0] wr_req_addr,
   input spb_msg_word_t [NUM_WR-1:0]                wr_req_data,
   input logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_req_user,
   input logic          [NUM_WR-1:0]                wr_done,
-  input logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user
+  input logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user,
+
+  // Page table writes and translated requests
+  input logic                                     map_valid,
+  input logic [      FRAME_W-1:0]                 map_frame,
+  input logic [   MSG_PAGE_W-1:0]                 map_index,
+  input logic [   MSG_PAGE_W-1:0]                 map_page,
+  input logic [NUM_RD+NUM_WR-1:0]                 in_push,
+  input logic [NUM_RD+NUM_WR-1:0][  MSG_VA_W-1:0] in_addr,
+  input logic [NUM_RD+NUM_WR-1:0][MSG_PAGE_W-1:0] in_page
 );
+
+  // ---------------------------------------------------------------------------
+  // Page translation
+  // ---------------------------------------------------------------------------
+  // Every queued request lands on the page that the latest table write gave
+  // to its frame and page of the frame
+  int mapped_page[NUM_FRAMES][MSG_PAGES];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FRAMES; f++) begin
+        for (int i = 0; i < MSG_PAGES; i++) begin
+          mapped_page[f][i] = -1;
+        end
+      end
+    end else begin
+      for (int q = 0; q < NUM_RD + NUM_WR; q++) begin
+        if (in_push[q]) begin
+          int f;
+          int i;
+          f = int'(in_addr[q][MSG_VA_W-1:MSG_AW]);
+          i = int'(in_addr[q][MSG_AW-1:MSG_PAGE_AW]);
+          a_translate :
+          assert (mapped_page[f][i] >= 0 && int'(in_page[q]) == mapped_page[f][i])
+          else
+            $error(
+                "requester %0d: page %0d of frame %0d goes to page %0d, table holds %0d",
+                q,
+                i,
+                f,
+                in_page[q],
+                mapped_page[f][i]
+            );
+        end
+      end
+      if (map_valid) begin
+        mapped_page[map_frame][map_index] = int'(map_page);
+      end
+    end
+  end
 
   // Reads in flight per requester, writes not yet in a bank queue per writer
   int reads_open [NUM_RD];

@@ -9,54 +9,116 @@ module spb_page_alloc_checker
   input logic                  clk,
   input logic                  rst_n,
   input logic                  req_valid,
+  input logic [   FRAME_W-1:0] req_frame,
   input logic [PAGE_CNT_W-1:0] req_pages,
   input logic                  grant_valid,
-  input logic [MSG_PAGE_W-1:0] grant_base,
   input logic                  grant_take,
   input logic                  free_valid,
-  input logic [MSG_PAGE_W-1:0] free_base,
-  input logic [PAGE_CNT_W-1:0] free_pages
+  input logic [   FRAME_W-1:0] free_frame,
+  input logic                  map_valid,
+  input logic [   FRAME_W-1:0] map_frame,
+  input logic [MSG_PAGE_W-1:0] map_index,
+  input logic [MSG_PAGE_W-1:0] map_page,
+  input logic [ MSG_PAGES-1:0] free_map_q,
+  input logic [ MSG_PAGES-1:0] release_mask
 );
 
-  typedef logic [MSG_PAGES-1:0] page_map_t;
-
-  function automatic page_map_t page_run_at(input logic [MSG_PAGE_W-1:0] base, input logic [PAGE_CNT_W-1:0] pages);
-    page_map_t run;
-    for (int i = 0; i < MSG_PAGES; i++) begin
-      run[(int'(base)+i)%MSG_PAGES] = (i < int'(pages));
-    end
-    return run;
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // Pages held by frames
+  // Pages held by frames, from the table writes
   // ---------------------------------------------------------------------------
-  page_map_t owned_q;
-  page_map_t take_run;
-  page_map_t free_run;
+  int owner     [MSG_PAGES];  // frame, or -1 while free
+  int page_of   [NUM_FRAMES][MSG_PAGES];
+  int held      [NUM_FRAMES];
+  int granted   [NUM_FRAMES];
+  int release_q;
+  bit scattered_q;
+  bit out_of_order_q;
+  int stage_order[$];  // frames holding pages, oldest first
 
-  assign take_run = page_run_at(grant_base, req_pages);
-  assign free_run = page_run_at(free_base, free_pages);
-
-  always_ff @(posedge clk or negedge rst_n) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
-      owned_q <= '0;
+      for (int p = 0; p < MSG_PAGES; p++) begin
+        owner[p] = -1;
+      end
+      for (int f = 0; f < NUM_FRAMES; f++) begin
+        held[f]    = 0;
+        granted[f] = 0;
+      end
+      release_q = -1;
+      stage_order.delete();
+      scattered_q    <= 1'b0;
+      out_of_order_q <= 1'b0;
     end else begin
-      owned_q <= (owned_q & ~(free_valid ? free_run : '0)) | (grant_take ? take_run : '0);
+      scattered_q    <= 1'b0;
+      out_of_order_q <= 1'b0;
+
+      // Free-page map against the owners, a page taken in the cycle before
+      // showing up in its table write
+      for (int p = 0; p < MSG_PAGES; p++) begin
+        a_free_map :
+        assert (free_map_q[p] == (owner[p] < 0) || (map_valid && int'(map_page) == p))
+        else $error("page %0d: free %0d, owner %0d", p, free_map_q[p], owner[p]);
+      end
+
+      // Release of the frame registered in the cycle before
+      if (release_q >= 0) begin
+        int count;
+        count = 0;
+        for (int p = 0; p < MSG_PAGES; p++) begin
+          a_release_owned :
+          assert (release_mask[p] == (owner[p] == release_q))
+          else $error("page %0d: released %0d for frame %0d, owner %0d", p, release_mask[p], release_q, owner[p]);
+          if (owner[p] == release_q) begin
+            owner[p] = -1;
+            count++;
+          end
+        end
+        a_release_count :
+        assert (count == granted[release_q] && count != 0)
+        else $error("frame %0d releases %0d pages, %0d granted", release_q, count, granted[release_q]);
+        held[release_q]    = 0;
+        granted[release_q] = 0;
+        for (int i = 0; i < stage_order.size(); i++) begin
+          if (stage_order[i] == release_q) begin
+            if (i > 0) begin
+              out_of_order_q <= 1'b1;
+            end
+            stage_order.delete(i);
+            break;
+          end
+        end
+      end
+
+      // No page belongs to two frames
+      if (map_valid) begin
+        a_map_unowned :
+        assert (owner[map_page] < 0)
+        else $error("page %0d given to frame %0d while frame %0d holds it", map_page, map_frame, owner[map_page]);
+        a_map_index :
+        assert (int'(map_index) == held[map_frame])
+        else $error("frame %0d gets its page %0d out of order", map_frame, map_index);
+        owner[map_page]              = int'(map_frame);
+        page_of[map_frame][map_index] = int'(map_page);
+        held[map_frame]++;
+      end
+
+      // A frame stages holding exactly its page count
+      if (grant_take) begin
+        a_grant_pages :
+        assert (held[req_frame] == int'(req_pages))
+        else $error("frame %0d stages with %0d of %0d pages", req_frame, held[req_frame], req_pages);
+        granted[req_frame] = held[req_frame];
+        stage_order.push_back(int'(req_frame));
+        for (int i = 1; i < held[req_frame]; i++) begin
+          if (page_of[req_frame][i] != (page_of[req_frame][i-1] + 1) % MSG_PAGES) begin
+            scattered_q <= 1'b1;
+          end
+        end
+      end
+
+      release_q = free_valid ? int'(free_frame) : -1;
     end
   end
-
-  // No page is given twice
-  a_take_unowned :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> (owned_q & take_run) == '0);
-
-  // Freed pages were allocated
-  a_free_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> (owned_q & free_run) == free_run);
-
-  a_free_pages :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    free_valid |-> free_pages != '0 && free_pages <= PAGE_CNT_W'(MSG_FRAME_PAGES));
 
   // ---------------------------------------------------------------------------
   // Request and grant handshake
@@ -69,53 +131,25 @@ module spb_page_alloc_checker
     req_valid |-> req_pages != '0 && req_pages <= PAGE_CNT_W'(MSG_FRAME_PAGES));
 
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !grant_take |=> req_valid && $stable(req_pages));
-
-  a_grant_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && !grant_take |=> grant_valid && $stable(
-      grant_base
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !grant_take |=> req_valid && $stable(
+      req_pages
+  ) && $stable(
+      req_frame
   ));
 
-  // ---------------------------------------------------------------------------
-  // Release order
-  // ---------------------------------------------------------------------------
-  // Bases of the runs held, oldest grant first
-  logic [MSG_PAGE_W-1:0] held [$];
-  logic                  out_of_order_q;
+  a_grant_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && !grant_take |=> grant_valid);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held.delete();
-      out_of_order_q <= 1'b0;
-    end else begin
-      out_of_order_q <= 1'b0;
-      if (free_valid) begin
-        int at;
-        at = -1;
-        for (int i = 0; i < held.size(); i++) begin
-          if (at < 0 && held[i] == free_base) begin
-            at = i;
-          end
-        end
-        a_free_granted :
-        assert (at >= 0)
-        else $error("pages from %0d are freed but no run starts there", free_base);
-        if (at > 0) begin
-          out_of_order_q <= 1'b1;
-        end
-        if (at >= 0) begin
-          held.delete(at);
-        end
-      end
-      if (grant_take) begin
-        held.push_back(grant_base);
-      end
-    end
-  end
+  // The frame that stages is never the one whose pages go back
+  a_free_not_staging :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid && req_valid |-> free_frame != req_frame);
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
+  c_stage_scattered :
+  cover property (@(posedge clk) disable iff (!rst_n) scattered_q);
+
   c_release_out_of_order :
   cover property (@(posedge clk) disable iff (!rst_n) out_of_order_q);
 

@@ -12,7 +12,7 @@
 coverage_off -file "*rtl/spb_edge_fetch.sv" -lines 139           // default: begin
 coverage_off -file "*rtl/spb_encoder.sv" -lines 161              // default:   state_q <= ENC_IDLE;
 coverage_off -file "*rtl/spb_inline_seq.sv" -lines 259           // default: begin
-coverage_off -file "*rtl/spb_layer_sched.sv" -lines 442          // default: begin
+coverage_off -file "*rtl/spb_layer_sched.sv" -lines 452          // default: begin
 coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 157          // default: begin
 coverage_off -file "*rtl/spb_offload_seq.sv" -lines 347          // default: begin
 coverage_off -file "*rtl/spb_offload_seq.sv" -lines 558          // default: begin

@@ -66,6 +66,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_former_write.sv" -match "*'mem_wr_done_
 // The obs_ signals are read only by the bound checker and the testbench.
 lint_off -rule UNUSEDSIGNAL -file "*/spb_layer_sched.sv" -match "*'obs_*"
 
+// Message memory observation point
+// The queued requests are marked for the bound checkers only.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_msg_mem.sv" -match "*'obs_*"
+
 // Encoder job record
 // The encoder takes the whole job record, profile header and derived values
 // and reads only what an encode job needs, none of the decoder settings, HARQ

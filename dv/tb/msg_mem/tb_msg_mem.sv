@@ -17,17 +17,21 @@ module tb_msg_mem;
 
   logic          [NUM_RD-1:0]             rd_req_valid;
   logic          [NUM_RD-1:0]             rd_req_ready;
-  logic          [NUM_RD-1:0][MSG_AW-1:0] rd_req_addr;
+  logic          [NUM_RD-1:0][MSG_VA_W-1:0] rd_req_addr;
   logic          [NUM_RD-1:0]             rd_rsp_valid;
   logic          [NUM_RD-1:0]             rd_rsp_ready;
   spb_msg_word_t [NUM_RD-1:0]             rd_rsp_data;
   logic          [NUM_WR-1:0]             wr_req_valid;
   logic          [NUM_WR-1:0]             wr_req_ready;
-  logic          [NUM_WR-1:0][MSG_AW-1:0] wr_req_addr;
+  logic          [NUM_WR-1:0][MSG_VA_W-1:0] wr_req_addr;
   spb_msg_word_t [NUM_WR-1:0]             wr_req_data;
   logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_req_user;
   logic          [NUM_WR-1:0]             wr_done;
   logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user;
+  logic                                      map_valid;
+  logic          [FRAME_W-1:0]               map_frame;
+  logic          [MSG_PAGE_W-1:0]            map_index;
+  logic          [MSG_PAGE_W-1:0]            map_page;
 
   spb_msg_mem #(
     .NUM_RD    (NUM_RD),
@@ -48,7 +52,11 @@ module tb_msg_mem;
     .wr_req_data  (wr_req_data),
     .wr_req_user  (wr_req_user),
     .wr_done      (wr_done),
-    .wr_done_user (wr_done_user)
+    .wr_done_user (wr_done_user),
+    .map_valid    (map_valid),
+    .map_frame    (map_frame),
+    .map_index    (map_index),
+    .map_page     (map_page)
   );
 
   always #5 clk = ~clk;
@@ -56,7 +64,12 @@ module tb_msg_mem;
   // ---------------------------------------------------------------------------
   // Reference state
   // ---------------------------------------------------------------------------
-  logic [MSG_AW-1:0] addr_set [ADDRS];
+  // Physical page p holds page page_index[p] of frame page_frame[p]
+  int page_frame [MSG_PAGES];
+  int page_index [MSG_PAGES];
+  int map_next = 0;
+
+  logic [MSG_VA_W-1:0] addr_set [ADDRS];
   spb_msg_word_t     ref_mem  [ADDRS];
   bit                written  [ADDRS];
   int                pend_wr  [ADDRS];
@@ -105,11 +118,23 @@ module tb_msg_mem;
 
   initial begin
     int k;
+    for (int p = 0; p < MSG_PAGES; p++) begin
+      bit fresh;
+      page_frame[p] = $urandom_range(NUM_FRAMES - 1);
+      do begin
+        fresh = 1;
+        page_index[p] = $urandom_range(MSG_PAGES - 1);
+        for (int j = 0; j < p; j++) begin
+          if (page_frame[j] == page_frame[p] && page_index[j] == page_index[p]) fresh = 0;
+        end
+      end while (!fresh);
+    end
     for (int i = 0; i < ADDRS; i++) begin
       bit fresh;
       do begin
+        automatic int p = $urandom_range(MSG_PAGES - 1);
         fresh = 1;
-        addr_set[i] = MSG_AW'($urandom_range(MSG_WORDS - 1));
+        addr_set[i] = {FRAME_W'(page_frame[p]), MSG_PAGE_W'(page_index[p]), MSG_PAGE_AW'($urandom_range(MSG_PAGE_WORDS - 1))};
         for (int j = 0; j < i; j++) begin
           if (addr_set[j] == addr_set[i]) fresh = 0;
         end
@@ -125,6 +150,10 @@ module tb_msg_mem;
     wr_req_addr  = '0;
     wr_req_data  = '0;
     wr_req_user  = '0;
+    map_valid    = 1'b0;
+    map_frame    = '0;
+    map_index    = '0;
+    map_page     = '0;
     for (int r = 0; r < NUM_RD; r++) rd_index[r] = -1;
     for (int w = 0; w < NUM_WR; w++) begin
       wr_index[w] = -1;
@@ -139,7 +168,15 @@ module tb_msg_mem;
   // Drivers and checks
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && map_next < MSG_PAGES) begin
+      // Page table first, one page per cycle
+      map_valid <= 1'b1;
+      map_frame <= FRAME_W'(page_frame[map_next]);
+      map_index <= MSG_PAGE_W'(page_index[map_next]);
+      map_page  <= MSG_PAGE_W'(map_next);
+      map_next++;
+    end else if (rst_n) begin
+      map_valid <= 1'b0;
       cycle++;
 
       // Completed writes update the reference
