@@ -49,7 +49,7 @@ The findings and their status are listed below.
    * - R6
      - Fixed 2,048-word regions reject in-spec profiles such as GF(256) N = 512 at n_m = 32.
      - high
-     - Message memory of 32 pages of 256 words; a frame takes a run of consecutive free pages and returns it when it finishes decoding.
+     - Message memory of 32 pages of 256 words; a frame takes any free pages through a per-frame page table and returns them when it finishes decoding.
      - dec_core_r6; e2e_large_frames_inline and e2e_large_frames_offload.
    * - R7
      - A one-hypothesis-per-cycle former stages a test frame in 16,384 cycles and idles the array at a code change.
@@ -89,8 +89,8 @@ The findings and their status are listed below.
    * - R14
      - Two frames that each need two of three regions cannot overlap, so staging the second idles the array for over 2,000 cycles at a code change.
      - high
-     - 32 pages of 256 words from a free-page map, so the stated pair (16 and 12 pages) stages during the first frame.
-     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,608 cycles to stage. dec_core_code_switch measures at most 42 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random. At every change between frames that fit together the new frame issues its first layer before the earlier frames have issued their last, so the array never idles with no frame issuing (limit 64).
+     - 32 pages of 256 words from a free-page map through a per-frame page table, so the stated pair (16 and 12 pages) stages during the first frame wherever the free pages lie.
+     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,638 cycles to stage. dec_core_code_switch measures at most 38 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random. At every change between frames that fit together the new frame issues its first layer before the earlier frames have issued their last, so the array never idles with no frame issuing (limit 64).
    * - R15
      - Full-length GF(64) codes of column weight 4 need 2,728 edges, 341 table words and 6,820 message words.
      - high
