@@ -171,8 +171,9 @@ accuracy:
 # -----------------------------------------------------------------------------
 # Implementation
 # -----------------------------------------------------------------------------
-# UNIT=<module> runs one unit, otherwise both builds. The OpenROAD flow writes
-# into a build folder outside the repository (SYN_WORK, /tmp/spb_syn by default).
+# UNIT=<module> runs one unit. Otherwise synth takes both builds and pnr every
+# unit of syn/units.txt. The OpenROAD flow writes into a build folder outside
+# the repository (SYN_WORK, /tmp/spb_syn by default).
 UNIT ?=
 
 synth pnr:
@@ -228,7 +229,7 @@ help:
 	@echo "make soak       reconfiguration soak of both builds"
 	@echo "make accuracy   fixed-point model against floating-point BP"
 	@echo "make synth      ASAP7 synthesis (UNIT=<module> for one unit)"
-	@echo "make pnr        ASAP7 layout (UNIT=<module> for one unit)"
+	@echo "make pnr        ASAP7 layout of every unit in syn/units.txt (UNIT=<module> for one unit)"
 	@echo "make netlist    netlist of UNIT in Icarus against its RTL (spb_offload_cpl by default)"
 	@echo "make xcheck     netlist started from X, control outputs known after reset"
 	@echo "make clean      remove the build folder"

@@ -46,15 +46,90 @@ export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
 # -----------------------------------------------------------------------------
+# Layout list
+# -----------------------------------------------------------------------------
+# syn/units.txt names how every module of both builds is laid out. make pnr
+# without a unit lays out each whole and reduced unit in list order, going on
+# past a failure, and fails if any of them failed.
+unit_list=$root/syn/units.txt
+declare -A unit_mode unit_args
+unit_order=()
+if [[ $step == pnr ]]; then
+  [[ -f $unit_list ]] || fail "layout list syn/units.txt missing"
+  while read -r name mode args; do
+    [[ -z $name || $name == \#* ]] && continue
+    [[ -f $root/rtl/$name.sv ]] || fail "syn/units.txt: no module file rtl/$name.sv"
+    [[ -z ${unit_mode[$name]:-} ]] || fail "syn/units.txt: $name listed twice"
+    case $mode in
+      whole) [[ -z $args ]] || fail "syn/units.txt: $name is whole but has '$args'" ;;
+      reduced | split | within) [[ -n $args ]] || fail "syn/units.txt: $name is $mode with nothing after it" ;;
+      *) fail "syn/units.txt: $name has unknown layout '$mode'" ;;
+    esac
+    unit_mode[$name]=$mode
+    unit_args[$name]=$args
+    unit_order+=("$name")
+  done <"$unit_list"
+fi
+
+if [[ $step == pnr && -z $unit ]]; then
+  # Every module of both file lists has a line, and every name after split or
+  # within has one too.
+  for top in spb_offload spb_inline; do
+    [[ -f $root/rtl/$top.f ]] || fail "file list rtl/$top.f missing"
+    while read -r line; do
+      line=${line%%//*}
+      line=${line%%#*}
+      name=$(basename "${line// /}" .sv)
+      [[ -z $name || $name == *_pkg ]] && continue
+      [[ -n ${unit_mode[$name]:-} ]] || fail "syn/units.txt: $name of rtl/$top.f has no line"
+    done <"$root/rtl/$top.f"
+  done
+  for name in "${unit_order[@]}"; do
+    case ${unit_mode[$name]} in
+      split)
+        for part in ${unit_args[$name]}; do
+          [[ -n ${unit_mode[$part]:-} ]] || fail "syn/units.txt: $part of $name has no line"
+        done
+        ;;
+      within)
+        part=${unit_args[$name]}
+        [[ ${unit_mode[$part]:-} == whole || ${unit_mode[$part]:-} == reduced ]] \
+          || fail "syn/units.txt: $name is within $part, which is not laid out"
+        ;;
+    esac
+  done
+
+  failed=()
+  for name in "${unit_order[@]}"; do
+    [[ ${unit_mode[$name]} == whole || ${unit_mode[$name]} == reduced ]] || continue
+    "$root/syn/flow.sh" pnr "$name" || failed+=("$name")
+  done
+  if ((${#failed[@]})); then
+    echo "pnr: ${#failed[@]} units failed: ${failed[*]}"
+    exit 1
+  fi
+  echo "pnr: every listed unit passed"
+  exit 0
+fi
+
+# -----------------------------------------------------------------------------
 # Designs and sources
 # -----------------------------------------------------------------------------
 # A unit is read from every RTL file, and slang elaborates only its own tree.
 # A build is read from its own file list.
 declare -A sources
+top_params=""
 if [[ -n $unit ]]; then
   [[ -f $root/rtl/$unit.sv ]] || fail "no module file rtl/$unit.sv"
   tops=("$unit")
   sources[$unit]=$(ls "$root"/rtl/*.sv | tr '\n' ' ')
+  if [[ $step == pnr && ${unit_mode[$unit]:-} == reduced ]]; then
+    for setting in ${unit_args[$unit]}; do
+      [[ $setting == ?*=?* ]] || fail "syn/units.txt: $unit has parameter '$setting', not NAME=value"
+      top_params+="${setting%%=*} ${setting#*=} "
+    done
+    echo "$step $unit: reduced size, $top_params"
+  fi
 else
   tops=(spb_offload spb_inline)
   for top in "${tops[@]}"; do
@@ -85,6 +160,7 @@ flow() {
     SPB_FILES="${sources[$top]}" \
     WORK_HOME="$work_root/$top" \
     NUM_CORES="$cores" \
+    VERILOG_TOP_PARAMS="$top_params" \
     "$@") >>"$log" 2>&1
 }
 
@@ -122,7 +198,7 @@ for top in "${tops[@]}"; do
   if [[ $step == pnr ]]; then
     cells=$(value "$top" cells synth)
     if ((cells > layout_cells_max)); then
-      fail "$top: $cells cells is past $layout_cells_max, so lay it out unit by unit (UNIT=<module>)"
+      fail "$top: $cells cells is past $layout_cells_max, so lay it out at a reduced size or through its sub-units (syn/units.txt)"
     fi
     flow "$top" finish || fail "$top: layout failed or ran past $run_limit s (see $log)"
     summarize "$top" final
