@@ -119,6 +119,7 @@ fi
 # A build is read from its own file list.
 declare -A sources
 top_params=""
+variant=base
 if [[ -n $unit ]]; then
   [[ -f $root/rtl/$unit.sv ]] || fail "no module file rtl/$unit.sv"
   tops=("$unit")
@@ -128,6 +129,8 @@ if [[ -n $unit ]]; then
       [[ $setting == ?*=?* ]] || fail "syn/units.txt: $unit has parameter '$setting', not NAME=value"
       top_params+="${setting%%=*} ${setting#*=} "
     done
+    # A reduced unit keeps its own results, apart from a full-size synthesis.
+    variant=reduced
     echo "$step $unit: reduced size, $top_params"
   fi
 else
@@ -161,6 +164,7 @@ flow() {
     WORK_HOME="$work_root/$top" \
     NUM_CORES="$cores" \
     VERILOG_TOP_PARAMS="$top_params" \
+    FLOW_VARIANT="$variant" \
     "$@") >>"$log" 2>&1
 }
 
