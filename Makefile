@@ -173,8 +173,8 @@ accuracy:
 # -----------------------------------------------------------------------------
 # UNIT=<module> runs one unit. Without it, make synth synthesizes both builds
 # block by block and times each linked in OpenSTA (syn/hier.py), and make pnr
-# refuses. The OpenROAD flow writes into a build folder outside the repository
-# (SYN_WORK, /tmp/spb_syn by default).
+# lays out every unit of syn/units.txt. The OpenROAD flow writes into a build
+# folder outside the repository (SYN_WORK, /tmp/spb_syn by default).
 UNIT ?=
 
 synth pnr:
@@ -246,8 +246,8 @@ help:
 	@echo "make mutants    deliberate RTL test bugs against their tests"
 	@echo "make soak       reconfiguration soak of both builds"
 	@echo "make accuracy   fixed-point model against floating-point BP"
-	@echo "make synth      ASAP7 synthesis (UNIT=<module> for one unit)"
-	@echo "make pnr        ASAP7 layout (UNIT=<module> for one unit)"
+	@echo "make synth      ASAP7 synthesis of both tops by blocks, timed linked (UNIT=<module> for one unit)"
+	@echo "make pnr        ASAP7 layout of every unit in syn/units.txt (UNIT=<module> for one unit)"
 	@echo "make netlist    netlist of UNIT in Icarus against its RTL (spb_offload_cpl by default)"
 	@echo "make xcheck     netlist started from X, control outputs known after reset"
 	@echo "make netlist_top one top-level test on the netlists of a top (NETLISTS) in Verilator"
