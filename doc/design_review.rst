@@ -128,30 +128,28 @@ close this, and is not designed yet.
 
 The core holds eight frames, and a frame returns its pages when it finishes decoding, so
 finished frames that wait for their outputs behind a long GF(256) frame no longer hold
-back the next job (dec_core_code_switch_long measures 5 idle cycles). A job still waits
+back the next job (dec_core_code_switch_long measures 17 idle cycles). A job still waits
 for pages when the frames decoding and staged before it fill the message memory, even
 though it fits beside the frame it follows. The tops count idle at a code change only
 while no frame is issuing layers, so a wait during which the other slot's frame still
 issues is not counted against the limit. The code-change tests print such waits without
 a limit: the cycles in which a job waits with a decoding slot empty while a frame it fits
 beside issues alone, and the idle cycles at the array among them. A wait of this kind can
-be for pages or for staging, and job 1, which stages behind job 0 as the pipeline fills,
-is left out. In code_switch_random_offload 12 jobs wait 1,830 cycles
-in all, 1,518 of them idle, and at most 921 idle cycles fall on one job. In
-code_switch_random_inline 10 jobs wait 11,804 cycles, 9,788 of them idle, with at
-most 2,088 on one job.
+be for pages, for staging or for the job's input, and job 1, which stages behind job 0 as
+the pipeline fills, is left out. In code_switch_random_offload 12 jobs wait 308 cycles in
+all, 229 of them idle, and at most 51 idle cycles fall on one job. In
+code_switch_random_inline 10 jobs wait 11,871 cycles, 9,824 of them idle, with at most
+2,098 on one job.
 
-Free pages can also be split into runs shorter than their total, because a frame takes a
-run of consecutive pages and frames finish out of job order. dec_core_fragment decodes a
-6-page GF(256) frame for five iterations, a 16-page frame beside it that converges in its
-first iteration, a 3-page frame in the 16-page frame's slot and then a 22-page frame. When
-the 16-page frame ends, 23 pages are free in runs of 16 and 7. The 22-page frame stages
-6,241 cycles later, when the 3-page frame ends, and a decoding slot stays empty while it
-stages. The test takes the end of each frame from the copy release at the core's port and
-counts the idle cycles at the check node array from the cycle at which the free total
-covers the waiting frame to its first layer, while fewer than two earlier frames issue
-layers. It measures 2,821 cycles (limit 64). code_switch_fragment_inline runs the same
-case at the Inline top, with six iterations of the GF(256) frame, and measures 2,975
-cycles. code_switch_random_offload
-meets the same case at the change to a 16-page frame and idles 1,887 cycles. The three tests are listed as known failures until frames map their pages through a page table. With a 16-page frame in place of the
-22-page frame, which fits the run of 16, the same count gives 43 cycles.
+Frames finish out of job order, so the free pages can be split into short runs. A frame
+maps its pages through the page table and stages as soon as the free pages number at
+least its page count. dec_core_fragment decodes a 6-page GF(256) frame for five
+iterations, a 16-page frame beside it that converges in its first iteration, a 3-page
+frame in the 16-page frame's slot and then a 22-page frame, which meets 23 free pages in
+runs of 16 and 7 when the 16-page frame ends. The test takes the end of each frame from
+the copy release at the core's port and counts the idle cycles at the check node array
+from the cycle at which the free total covers the waiting frame to its first layer,
+while fewer than two earlier frames issue layers. It measures 12 cycles (limit 64), and
+code_switch_fragment_inline, the same case at the Inline top with six iterations of the
+GF(256) frame, measures 11. With contiguous page runs, before the page table, the two
+tests measured 2,821 and 2,975 cycles and code_switch_random_offload 1,887.

@@ -122,9 +122,9 @@ test compares each result with the model bit for bit (Section 3).
      - passes
    * - About 100 Mbit/s of decoded information at 10 iterations
      - Section 5 below
-     - Follows from throughput_testcode (768 information bits per 3,301.4 cycles, 111.7
+     - Follows from throughput_testcode (768 information bits per 3,340.6 cycles, 110.4
        Mbit/s at 480 MHz)
-     - partly. The full design has not been timed at 480 MHz (Section 7)
+     - partly. The tops meet 480 MHz in synthesis before placement only (Section 7)
 
 3. Outputs and Invariants
 =========================
@@ -285,17 +285,18 @@ The four targets of the statement of work are given below with their limits.
    * - Test code (GF(64), N = 256, rate 1/2, column weight 2, row weight 4, n_m = 16,
        10 iterations) at most 3,600 cycles per codeword back to back
      - throughput_testcode_offload (200-cycle memory), throughput_testcode_inline
-     - 3,301.4 and 3,301.5 cycles
+     - 3,340.6 and 3,341.4 cycles
      - passes
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles
      - dec_core_code_switch, dec_core_code_switch_long, code_switch_behind_gf256_offload,
        code_switch_behind_gf256_inline, code_switch_random_inline,
-       code_switch_random_offload
-     - 42 cycles in the core, 1,887 cycles in code_switch_random_offload
-     - listed miss. The top-level tests count idle cycles only while no frame issues
-       layers, so gaps between the layers of a frame that issues alone while the next
-       one waits for pages are not counted
+       code_switch_random_offload, dec_core_fragment, code_switch_fragment_inline
+     - At most 38 cycles in the core and 12 behind free pages split into short runs;
+       0 at every change at the tops
+     - passes. The top-level tests count idle cycles only while no frame issues layers,
+       so gaps between the layers of a frame that issues alone while the next one waits
+       are printed without a limit
    * - 10,000 frames with random commits every 20 to 80 frames, none lost, duplicated or
        mismatched
      - make soak (soak_offload and soak_inline at 10,000 frames). The soak tests run 200
@@ -421,16 +422,21 @@ README, Measured Results.
      - 3,653 s on a shared machine
      - listed miss
    * - make synth of the full design at 480 MHz
-     - Units only. spb_layer_sched misses by 117 ps, neither top synthesized whole
-     - listed miss
+     - Both tops synthesized block by block and timed linked in OpenSTA with positive
+       slack (README, Measured Results), before placement, with the lane blocks as
+       timing models
+     - partly
    * - make pnr at both corners, every net routed, no DRC
-     - spb_fb_pick, spb_former_lane, spb_gf_perm and spb_regs routed clean. spb_dma stops
-       in hold repair and spb_decision did not finish routing. The other units were not
-       laid out
+     - spb_dma, spb_dec_hold, spb_core_fork, spb_fb_pick, spb_former_lane, spb_gf_perm
+       and spb_regs routed clean at both corners. spb_vn_engine and spb_decision did not
+       finish detailed routing, and the other units were not laid out
      - listed miss
    * - Synthesized netlist passes one top-level test
-     - Not run. make netlist compares two units with their RTL
-     - not tested
+     - make netlist_top: e2e_small64_inline passed on the Inline top built from its
+       block netlists, synthesized from the RTL before the page table. The Offload top
+       was not built
+     - partly
    * - Netlist started from X leaves reset with every control output known
-     - make xcheck on ten units, not on a top
+     - make xcheck on 28 units, which hold every block of both tops; the glue was not
+       started from X
      - partly

@@ -12,6 +12,14 @@ block ships as two builds from one source tree:
 
 Both builds have an APB4 register port, one interrupt and one clock.
 
+## Release
+
+This tree is the candidate for release 1.0. Every feature of the requirements is built
+and runs in `make test`, no test shows data corruption or a hang, and every target is
+met or listed with its best figure under Known Issues. It is not yet release 1.0,
+because `make pnr` has laid out only some of the units (see Implementation), and a
+release passes make pnr.
+
 ```
              APB4                       AXI4 (Offload)  or  AXI4-Stream in/out (Inline)
                |                                   |
@@ -62,6 +70,7 @@ the build has them, with results compared bit for bit with the C++ reference mod
 | doc/algorithm.rst | Bit-exact decoding and encoding arithmetic |
 | doc/microarchitecture.rst | Units, frames and pages, layer pipeline, memories |
 | doc/design_review.rst | Design review findings, fixes and covering tests |
+| doc/verification.rst | Every feature, target and rule traced to the test or make target that checks it, with its status |
 | sw/spb_regs.h | Register header for software |
 
 ## Repository
@@ -123,7 +132,7 @@ CI runs `.ci/run`, which installs galois and runs the targets below in this orde
 
 | Target | What it does |
 | --- | --- |
-| make lint | Verilator -Wall and slang on both builds, waivers in rtl/lint/verilator.vlt and dv/scripts/lint.sh with reasons; Verible layout of every RTL and checker file (options in dv/scripts/verible_format.flags, `make format` applies them); the schedule ROM against its generator |
+| make lint | Verilator -Wall and slang on both builds, waivers in rtl/lint/verilator.vlt and dv/scripts/lint.sh with reasons; Verible layout of every RTL and checker file (options in dv/scripts/verible_format.flags, `make format` applies them); the schedule ROM against its generator; the register header against the Interface Specification (dv/scripts/check_regs_header.py) |
 | make elab | Yosys read_slang on both builds; fails on a latch, loop, undriven or multiply driven net, or an initial value |
 | make test | Unit and top-level tests |
 | make coverage | Merges the data of make test with verilator_coverage; fails under 90% of line or branch points or on a cover point of dv/coverage/cover_points.txt not hit |
@@ -132,8 +141,9 @@ CI runs `.ci/run`, which installs galois and runs the targets below in this orde
 | prove.py | Equivalence proofs of the equivalent mutants |
 | make soak | Reconfiguration soak of 10,000 frames on both builds (outside CI) |
 | make accuracy | Fixed-point model against floating-point BP, 5,000 frames per point (outside CI) |
-| make synth, make pnr | ASAP7 flow (see Implementation, outside CI) |
+| make synth, make pnr | ASAP7 flow: both tops synthesized block by block and timed linked in OpenSTA, or one unit; layout of the units of syn/units.txt, or one unit (see Implementation, outside CI) |
 | make netlist, make xcheck | Gate-level simulation of synthesized units in Icarus with the ASAP7 cell and RAM macro models: a netlist against its RTL on random stimulus, and every unit of dv/netlist/units.txt started from X with its control outputs known after reset (outside CI, needs the OpenROAD flow) |
+| make netlist_top | One top-level test of the harness on a top built in Verilator from the block netlists of make synth, with cell models written from the ASAP7 Liberty views into the build folder, without checkers or coverage (outside CI) |
 
 ## Measured Results
 
@@ -143,18 +153,21 @@ named.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,301.4 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
-| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,301.5 cycles per codeword | make test (throughput_testcode_inline) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,340.6 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
+| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,341.4 cycles per codeword | make test (throughput_testcode_inline) |
 | Throughput, random-structure code with the test code's parameters (no target) | 9,969.9 (Offload) and 9,945.0 (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
-| Throughput, test code, decoder core alone | 2,996.0 cycles per codeword | make test (dec_core_throughput) |
-| Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.2 cycles on average, 158 at most, issue to last result | make test (dec_core_layer_latency) |
-| Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 42 cycles; 5 behind a long GF(256) frame | make test (dec_core_code_switch, dec_core_code_switch_long) |
-| Check node array idle at a code change at the tops, counted while no frame issues layers (target at most 64) | 0 behind a long GF(256) frame on both builds and in the random sequence of Inline; missed in the random sequence of Offload: 1,887 at the change to a 16-page frame that waits for a contiguous run of pages | make test (code_switch_*, code_switch_random_offload failing) |
-| Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,589 cycles to stage; the array idles 3,289 cycles between them | make test (dec_core_large_pair_wait) |
+| Throughput, test code, decoder core alone | 3,030.6 cycles per codeword | make test (dec_core_throughput) |
+| Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.1 cycles on average, 152 at most, issue to last result | make test (dec_core_layer_latency) |
+| Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 38 cycles; 17 behind a long GF(256) frame | make test (dec_core_code_switch, dec_core_code_switch_long) |
+| Check node array idle at a code change at the tops, counted while no frame issues layers (target at most 64) | 0 at every change: behind a long GF(256) frame on both builds, at the 13 changes of each random sequence, and at the 3 changes of the fragmented-pages case | make test (code_switch_*) |
+| Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 11 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment, code_switch_fragment_inline) |
+| Waits beside a frame issuing alone in the random code-change sequences (no target; a job that fits beside the one frame issuing waits with a slot empty, for pages, staging or its input) | Offload: 12 jobs, 308 cycles, 229 idle at the array, at most 51 on one job; Inline: 10 jobs, 11,871 cycles, 9,824 idle, at most 2,098 on one job | make test (code_switch_random_offload, code_switch_random_inline) |
+| Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,638 cycles to stage; the array idles 3,299 cycles between them | make test (dec_core_large_pair_wait) |
 | Edge-table stall, irregular weight-4 profile (design review R9) | 91 stalled requests of 35,168 with both frames on one copy, none on two copies | make test (dec_core_r9_one_copy, dec_core_r9_two_copies) |
 | DMA reads in flight at the Offload top (requirement eight) | 8 at a 400-cycle memory latency | make test (dma_reads_in_flight_offload) |
 | Completion record write at a 200-cycle memory latency | 205.6 cycles from AW to B, 1,056.5 cycles per job | make test (dma_record_latency_offload) |
 | FB unit row interval, degree 4, B = 2.n_m | n_m cycles | make test (fb_unit_interval) |
+| FB unit row interval, degrees 5 to 12 (no target) | degree 12: 646.4 cycles per row at n_m = 32, B = 64; 356.6 at n_m = 16, B = 32 | make test (fb_unit_interval_long) |
 | Former staging, test code / GF(256) N = 512 n_m = 32 | 573 / 2,141 cycles, 544 / 2,112 back to back | make test (sym_former_staging) |
 | Reconfiguration soak, 10,000 frames per build, random commits every 20 to 80 frames with bad-profile commits (target: none lost, duplicated or mismatched) | passed on both builds with this release's RTL: Offload 248 commits (11 bad), 2,963,757 cycles; Inline 248 commits (15 bad), 3,413,425 cycles; every converged frame and encoder output satisfies H | make soak |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
@@ -164,8 +177,18 @@ named.
 | Line and branch coverage of rtl/ | 99.5% of line points (1,458 of 1,465) and 99.0% of branch points (2,078 of 2,100) after the listed exclusions; 150 of 151 cover points hit, the full VN order queue listed as a known miss | make coverage |
 | CI steps, clean clone, 8 cores shared with the two 10,000-frame soaks, gate-level checks and a layout | lint 115 s, elab 321 s, test 2,494 s, coverage 3 s, formal 213 s, mutants 278 s, mutant proofs 224 s; 3,653 s in all (the run predates the last change of the code-change measurement and the known-failure list) | .ci/run |
 
-Synthesis results before placement, ASAP7 slow corner, 480 MHz (period 2,083 ps), with
-30% of the period on every port. Each was measured by `make synth UNIT=<unit>`.
+Both tops were synthesized block by block and timed linked in OpenSTA by `make synth`,
+before placement, at the ASAP7 slow corner and 480 MHz (period 2,083 ps), with the
+port delays of syn/constraint.sdc at the top's ports. The figures below were measured on
+this release's RTL.
+
+| Top | Cells | Logic area (um2) | Macros | Macro area (um2) | Worst setup slack (ps) | Worst path |
+| --- | --- | --- | --- | --- | --- | --- |
+@@TOPS@@
+
+Synthesis results of the units before placement, ASAP7 slow corner, 480 MHz, with 30% of
+the period on every port. Each was measured by `make synth UNIT=<unit>`, and a layout by
+`make pnr UNIT=<unit>` with setup and hold at the slow and fast corners.
 
 | Unit | Cells | Area (um2) | Worst setup slack (ps) | Layout |
 | --- | --- | --- | --- | --- |
@@ -177,44 +200,65 @@ Synthesis results before placement, ASAP7 slow corner, 480 MHz (period 2,083 ps)
 | spb_former_lane | 8,339 | 1,210 | +1,027 | routed: +636 setup, +21 hold, 0 DRC |
 | spb_sym_former | 119,248 | 16,809 | +999 | not run |
 | spb_gf_perm | 8,281 | 1,170 | +682 | routed, 9,872 cells, 1,319 um2: setup +332 (slow) and +740 (fast), hold +20 (slow) and +47 (fast), 0 DRC |
-| spb_vn_engine | 17,809 | 2,421 | +1,111 | not run |
+| spb_vn_engine | 17,809 | 2,421 | +1,111 | detailed routing not finished in 5,400 s (507 violations left, port constraint before the clock reference) |
 | spb_vn_unit | 102,152 | 14,125 | +622 | not run |
 | spb_decision | 16,361 | 2,414 | +1,189 | routing not finished in 90 min |
-| spb_dec_hold | 828 | 83 + 16 fakeregfile_128x64 | +556 | not run |
-| spb_layer_sched (whole, 8 frames) | 301,140 | 42,140 + 28 fakeregfile_128x64 | -117 (register to register +820) | not run |
+| spb_dec_hold | 828 | 83 + 16 fakeregfile_128x64 | +556 | routed, 3,021 cells, 197 um2 + 16 macros: setup +412 (slow) and +636 (fast), hold +73 (slow) and +14 (fast), 0 DRC |
+| spb_layer_sched (whole, 8 frames) | 315,822 | 44,529 + 28 fakeregfile_128x64 | +23 (register to register +843) | not run |
 | spb_layer_retire | 7,376 | 944 | +601 | not run |
 | spb_layer_issue | 68,459 | 9,443 | +242 | not run |
 | spb_edge_fetch | 21,919 | 3,068 | +910 | not run |
-| spb_c2v_write | 8,825 | 847 | +309 | not run |
+| spb_c2v_write | 27,540 | 3,640 | +404 | not run |
 | spb_former_write | 1,545 | 2 fakeregfile_128x64 in macros | +410 | not run |
 | spb_dec_buf | 6,426 | 670 + 2,247 in macros (8 fakeregfile_128x64) | +1,053 | not run |
-| spb_frame_table | 12,286 | 1,677 | +718 | not run |
-| spb_page_alloc | 1,827 | 222 | +1,165 | not run |
-| spb_msg_mem | 255,811 | 32,736 + 89,376 in macros | +569 | not run |
+| spb_frame_table | 10,867 | 1,535 | +764 | not run |
+| spb_page_alloc | 861 | 131 | +701 | not run |
+| spb_msg_mem | @@MSGMEM@@ | not run |
 | spb_profile_mgr | 94,109 | 10,210 + 92,115 in macros | +201 | not run |
 | spb_prof_etab | 60,674 | 5,637 + 89,376 in macros | +397 | not run |
 | spb_prof_validate | 12,274 | 1,677 + 2,739 in macros | +742 | not run |
 | spb_prof_scan | 7,933 | 1,101 + 1,685 in macros | +444 | not run |
 | spb_regs | 1,006 | 146 | +560 | routed: +421 setup, +11 hold, 0 DRC |
-| spb_dma | 23,289 | 3,187 + 2,013 in macros | +501 | hold repair stops at the buffer limit |
+| spb_dma | 23,289 | 3,187 + 2,013 in macros | +501 | routed, 24,436 cells, 3,355 um2 + 8 macros: setup +391 (slow) and +698 (fast), hold +68 (slow) and +12 (fast), 0 DRC |
 | spb_ring_fe | 31,982 | 4,166 | +129 | not run |
 | spb_burst_fe | 6,259 | 935 + 1,445 in macros | +542 | not run |
 | spb_encoder | 100,524 | 13,420 + 7,885 in macros | +842 | not run |
+| spb_enc_info | 4,437 | 592 | +1,080 | not run |
+| spb_enc_out | 25,938 | 3,560 | +778 | not run |
+| spb_enc_pack | 1,439 | 233 | +1,214 | not run |
+| spb_enc_scan | 10,465 | 1,459 + 1 macro | +710 | not run |
+| spb_enc_solve | 32,334 | 4,218 + 4 macros | +730 | not run |
+| spb_gf_tables | 21,946 | 3,126 | +671 | not run |
+| spb_former_front | 17,459 | 2,502 | +634 | not run |
+| spb_ecn_sorter | 22,903 | 3,151 | +967 | not run |
+| spb_harq_ctl | 2,262 | 318 | +388 | not run |
+| spb_harq_mem | 11,506 | 1,424 + 8 macros | +373 | not run |
+| spb_offload_seq | 10,176 | 1,396 | +502 | not run |
+| spb_inline_seq | 3,854 | 526 | +502 | not run |
+| spb_layer_admit | 211 | 24 | +753 | not run |
+| spb_core_fifo | 217 | 31 | +1,182 | not run |
+| spb_core_fork | 14 | 1.8 | +772 | routed, 25 cells, 2.6 um2: setup +714 (slow) and +776 (fast), hold +90 (slow) and +41 (fast), 0 DRC |
+| spb_rst_sync | 5 | 0.9 | +1,356 | not run |
 
-Layouts were run by `make pnr UNIT=<unit>`, with setup and hold at the slow and fast
-corners. The rows of spb_layer_sched, spb_dec_buf, spb_frame_table, spb_page_alloc,
-spb_dma and the profile manager were synthesized from the released RTL, spb_former_write
-and spb_layer_retire with four frames, and the others before this release's last changes
-(eight frames, the message address add of spb_c2v_write). Those changes reach the other
-units only through package widths, apart from spb_c2v_write. spb_gf_perm and spb_fb_pick
-were laid out before the package change to eight frames, which moves the fields of the
-edge tag but keeps its width.
+The unit rows of spb_layer_sched, spb_c2v_write, spb_frame_table, spb_page_alloc and
+spb_msg_mem were synthesized from this release's RTL (the per-frame page table), the
+encoder and the other sub-units without an earlier figure on the RTL before it, which
+they do not contain, and the others before the page table and earlier changes that
+reach them only through package widths. The layouts of spb_dma, spb_dec_hold and
+spb_core_fork ran with the port constraint of this release, those of spb_former_lane,
+spb_regs, spb_gf_perm and spb_fb_pick with the earlier one (port delays from the ideal
+clock edge), spb_gf_perm and spb_fb_pick also before the package change to eight frames.
 
 `make xcheck` synthesizes the units below, starts every flop at X in Icarus and checks
-that every listed control output is known after reset. All ten pass; `make netlist`
-compared the netlists of spb_offload_cpl and spb_dma with their RTL over 3,000 cycles of
-random stimulus without a mismatch, before the last change to spb_dma (its read beat
-register).
+that every listed control output is known after reset. All 28 pass; the 18 units from
+spb_layer_sched down were run on the RTL before the page table. The decoder-core
+units were also checked as the block netlists of make synth, with the parameters they
+get in the tops (spb_layer_sched with its four sub-blocks, 303,717 cells, spb_msg_mem,
+spb_gf_perm, spb_fb_unit with its check engines, 312,647 cells, spb_regs and
+spb_job_router), on the RTL before the page table. `make netlist` compared the netlists of
+spb_offload_cpl and spb_dma with their RTL over 3,000 cycles of random stimulus without a
+mismatch, and the netlist of spb_decision in Verilator with the cell models written from
+the Liberty views (222,000 output bits equal).
 
 | Unit | Cells | Icarus, 68 cycles from X |
 | --- | --- | --- |
@@ -228,19 +272,62 @@ register).
 | spb_inline_io | 25,168 | 2.6 s |
 | spb_offload_io | 81,063 | 9.2 s |
 | spb_ctrl | 96,566 | 18.8 s |
+| spb_layer_sched | 301,140 | 34.5 s (compile 67.9 s, 2.9 GB) |
+| spb_msg_mem | 255,811 | 30.3 s (compile 35.5 s, 2.6 GB) |
+| spb_sym_former | 123,970 | 11.4 s |
+| spb_vn_unit | 101,986 | 12.1 s |
+| spb_encoder | 100,524 | 11.6 s |
+| spb_profile_mgr | 94,109 | 9.6 s |
+| spb_decision | 16,361 | 1.6 s |
+| spb_harq_mem | 11,506 | passed |
+| spb_operand_gather | 9,158 | passed |
+| spb_gf_perm | 8,281 | passed |
+| spb_rate_rec | 4,125 | passed |
+| spb_output | 2,878 | passed |
+| spb_harq_ctl | 2,262 | passed |
+| spb_syndrome | 1,044 | passed |
+| spb_core_ram_fifo | 591 | passed |
+| spb_core_fork | 14 | passed |
+| spb_rst_sync | 5 | passed |
+| spb_fb_unit (block netlist of make synth, with its check engines) | 312,647 | 31.9 s (2.8 GB) |
+
+`make netlist_top` built the Inline top in Verilator from the 17 block netlists of
+make synth (4,445,808 cells, RTL before the page table), with one Verilator library per
+block, in about 3,630 s of build time (peak 4.3 GB), and e2e_small64_inline (seed 22)
+passed on it in 121 s: 10 jobs, every one converged and equal to the model, and the H
+check passed.
 
 ## Implementation
 
 Implementation uses the OpenROAD flow with ASAP7 from one configuration (syn/config.mk)
 and one constraint file (syn/constraint.sdc). The clock is 480 MHz. Every port except the
 clock has a maximum delay of 30% of the period and a minimum delay of 5% on inputs and
-zero on outputs. There are no other timing exceptions. `make synth UNIT=<module>`
-synthesizes one unit and `make pnr UNIT=<module>` takes it to routing, checking setup and
-hold at the slow and fast corners, unrouted nets and router DRC. A design past 40,000
-cells is laid out unit by unit. The flow runs in a folder outside the repository, named
-by `SYN_WORK`. For synthesis, `spb_ram` maps every array over 4,096 bits to ASAP7 fakeram
-macros and `spb_ram_1r1w` to fakeregfile macros when `SPB_SYNTH_MACROS` is defined. The
-check engine keeps its own hierarchy in synthesis (keep_hierarchy).
+zero on outputs. Port delays are counted from the clock arrival at one of the unit's own
+flops, so after clock tree synthesis they include the unit's insertion delay at each
+corner, as the flops that drive and receive the ports on a chip sit on the same clock
+tree. There are no other timing exceptions. The flow runs in a folder outside the
+repository, named by `SYN_WORK`. For synthesis, `spb_ram` maps every array over 4,096
+bits to ASAP7 fakeram macros and `spb_ram_1r1w` to fakeregfile macros when
+`SPB_SYNTH_MACROS` is defined. The check engine keeps its own hierarchy in synthesis
+(keep_hierarchy).
+
+`make synth` synthesizes both tops block by block (syn/blocks.txt, syn/hier.py): every
+block is synthesized once per parameter set with the blocks inside it as black boxes,
+the remaining top-level logic (glue) likewise, and OpenSTA links the netlists of each top
+and times it at the slow corner with the constraint file at the top's ports. The lane
+blocks (operand gather, VN unit, GF permutation, decision, syndrome, FB unit) enter the
+link as OpenSTA timing models, because eight copies of their netlists would need about
+13 GB in OpenSTA; their own register-to-register paths are timed on their netlists.
+A block netlist newer than its sources is reused. `make synth UNIT=<module>` synthesizes
+one unit.
+
+`make pnr UNIT=<module>` takes one unit to routing and checks setup and hold at the slow
+and fast corners, unrouted nets and router DRC. `make pnr` without a unit lays out every
+unit of syn/units.txt in turn. A unit past 40,000 cells is laid out through its listed
+sub-units, or at the reduced parameters named there (spb_msg_mem with one read and one
+write port and short queues). Three units past 40,000 cells (spb_ecn, spb_prof_etab,
+spb_layer_issue) have neither a size parameter nor sub-units that hold most of their
+logic, so make pnr refuses them.
 
 ## Known Issues
 
@@ -249,17 +336,26 @@ with their failure messages and do not fail `make test`.
 
 | Item | Reason |
 | --- | --- |
-| A job can wait for message pages while the other slot's frame issues alone | The code-change tests count idle cycles at the check node array only while no frame issues layers. When the frames decoding and staged ahead hold the message memory, the next frame waits for pages and the array idles between the remaining frame's layers (94 such cycles in code_switch_random_offload), which the tests do not count. |
-| Frame pairs above 32 pages cannot overlap | Design review R14; the second frame stages when the first finishes decoding (dec_core_large_pair_wait). Pages return out of job order, so free pages can also split into short runs that hold back a large frame; this was not measured on its own. |
-| spb_layer_sched misses timing by 117 ps; full-design synthesis not run | The path from the C2V tag input to the message memory write outputs runs through the frame select and base add of spb_c2v_write and gets 40% of the period under the port constraints (register to register +820 ps). With four frames it missed by 11 ps after two attempts; eight frames lengthen the frame select. A register stage on the C2V write port would close it. Neither top has been synthesized whole. |
+| Jobs wait beside a frame issuing alone | The code-change tests count idle cycles at the check node array only while no frame issues layers. A job that fits beside the one frame still issuing can wait with a decoding slot empty, for pages, staging or its input, which the tests print without a limit: 308 cycles (229 idle) over 12 jobs of code_switch_random_offload and 11,871 cycles (9,824 idle, 2,098 on one job) over 10 jobs of code_switch_random_inline. The tests do not tell the three causes apart. |
+| Frame pairs above 32 pages cannot overlap | Design review R14; the second frame stages when the first finishes decoding (dec_core_large_pair_wait, 32,638 cycles to stage). |
+| spb_layer_sched has 23 ps of margin at its own ports | The worst path of the unit alone runs port to port from the frame input through the frame select and channel-base add of spb_former_write to the former's write address (register to register +843 ps). It does not exist in the linked tops. A register on that port would remove it. |
+| C2V write queue | Each lane's C2V write passes a two-entry queue in spb_c2v_write, which removed the port-to-port path of spb_layer_sched and costs about 18,700 cells (spb_c2v_write 27,540, was 8,825) and one cycle of write latency. The test-code throughput went from 3,301 to 3,341 cycles per codeword with the page table and the queue; the share of each was not measured. |
+| Message memory of 2.1 Mbit against about 1.3 Mbit in the requirements | One frame of the largest profile needs 1.75 Mbit (Microarchitecture, Section 4). |
+| Page table in registers | The table of 8 frames by 32 pages (1,280 bits) is read by all 17 message-memory requesters in the same cycle, so it stays in registers with one select per requester. spb_page_use_checker reaches the message memory and the allocator through hierarchical references from its binding on spb_dec_core, and the message-memory unit test never rewrites the table under traffic (the decoder-core and top tests do). |
 | Column weights kept as a per-slot copy | An edge-table entry uses all 32 bits (link, layer and row ends, coefficient, column); carrying the 2-bit weight code needs 16 more bits per edge-table word. |
 | Profile manager edge-table selects and copy headers in flops | spb_prof_etab (60,674 of the profile manager's 94,109 cells) keeps five 256-bit 16:1 read selects, because merging the validation and EDGE_DATA channels would lengthen EDGE_DATA wait states past the specified four cycles. The 16 copy headers answer register reads without wait states. Validation takes 800 to 1,400 cycles longer than before its per-column RAM. |
 | FB unit stores take 320 fakeregfile_128x64 macros | Each row owns fixed regions in five banks; a slot table would save about 17% of the macro area. |
 | Completion record writes and HARQ streams are one at a time | Measured within the throughput target (a record write takes 206 cycles at a 200-cycle latency); the HARQ lock wait path was removed because streams are serialized. |
 | Weight-4 columns lose about 0.7 dB against BP | Algorithm, Section 10: the max-log arithmetic has no correction of the listed costs, and the offset cannot recover it (a float min-sum decoder shows the same loss). |
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
-| Layout of most units not run | See Implementation. spb_dma stops in hold repair at the buffer limit (1,773 endpoints, worst -80 ps after clock tree synthesis) after two attempts: every input carries a minimum delay of 5% of the period against the unit's own clock insertion delay. spb_decision did not finish detailed routing within 90 minutes on a shared machine. |
-| Full top not simulated as a netlist | make netlist and make xcheck run units only; a flat top of about 4.5 million cells would need about 2.5 hours of synthesis and about 50 GB to compile in Icarus. The control-output lists of dv/netlist/units.txt are written by hand, and the netlist comparison uses random stimulus. |
+| Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,340.6 cycles per codeword gives 110.4 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
+| Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 646.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
+| Soak on short codes | make soak commits profiles of N = 16 to 32 with n_m 8 or 12; full-length codes change under traffic only in the shorter code-change and corner tests. |
+| Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
+| Layout of most units not run | make pnr over the whole of syn/units.txt has not been run. Laid out with this release's port constraint: spb_dma, spb_dec_hold, spb_core_fork; with the earlier one: spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick. spb_vn_engine stopped in detailed routing at the 5,400 s limit (507 violations left, earlier constraint) and spb_decision did not finish detailed routing in 90 minutes, one attempt each on a shared machine. spb_ecn, spb_prof_etab and spb_layer_issue are past 40,000 cells without a size parameter or sub-units, so make pnr refuses them; each needs a size parameter or a split. The logic of a split unit between its sub-units (the glue of spb_dec_core, spb_fb_unit and others) is not laid out, and the reduced spb_msg_mem (27,814 cells and 32 macros) was not tried. |
+| Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma) and +14 ps (spb_dec_hold), because the flow repairs hold to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
+| Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
+| Netlist simulation of the tops | make netlist_top ran one short test (e2e_small64_inline) on the Inline netlists of the RTL before the page table; the Offload netlist top was not built. It runs without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it, and whether the block libraries start from the harness's random state was not checked. The glue was not started from X in Icarus, which would need the whole top (about 40 GB); every block was, as a unit. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted; the comparison needs stimulus that follows the protocol. The control-output lists of dv/netlist/units.txt are written by hand. |
 | Read data of the RAM wrappers is not held with macros (ram_macros_hold) | The wrappers promise read data only in the cycle after the read (Microarchitecture, Section 4); the register arrays hold it, the macro models do not. The top-level tests on the macro models pass. |
 | VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
