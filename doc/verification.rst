@@ -301,7 +301,8 @@ The four targets of the statement of work are given below with their limits.
        mismatched
      - make soak (soak_offload and soak_inline at 10,000 frames). The soak tests run 200
        and 100 frames in make test
-     - passed on both builds
+     - 5,000 frames per build passed on this release's RTL, 10,000 per build on the RTL
+       before the page table
      - outside CI. The soak codes are short (N of 16 to 32) with n_m 8 or 12
    * - Fixed-point model within 0.4 dB of floating-point q-ary BP at FER 10^-2, BPSK over
        AWGN, 5,000 frames per point
@@ -409,7 +410,7 @@ README, Measured Results.
        Interface Specification
      - passes
    * - make coverage (90% of lines and branches, every cover point)
-     - 99.5% of lines, 99.0% of branches, 150 of 151 cover points (the full VN order
+     - 99.5% of lines, 98.9% of branches, 151 of 152 cover points (the full VN order
        queue is a known miss)
      - partly
    * - make formal at small sizes

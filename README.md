@@ -155,7 +155,7 @@ named.
 | --- | --- | --- |
 | Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,340.6 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
 | Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,341.4 cycles per codeword | make test (throughput_testcode_inline) |
-| Throughput, random-structure code with the test code's parameters (no target) | 9,969.9 (Offload) and 9,945.0 (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
+| Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
 | Throughput, test code, decoder core alone | 3,030.6 cycles per codeword | make test (dec_core_throughput) |
 | Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.1 cycles on average, 152 at most, issue to last result | make test (dec_core_layer_latency) |
 | Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 38 cycles; 17 behind a long GF(256) frame | make test (dec_core_code_switch, dec_core_code_switch_long) |
@@ -169,12 +169,12 @@ named.
 | FB unit row interval, degree 4, B = 2.n_m | n_m cycles | make test (fb_unit_interval) |
 | FB unit row interval, degrees 5 to 12 (no target) | degree 12: 646.4 cycles per row at n_m = 32, B = 64; 356.6 at n_m = 16, B = 32 | make test (fb_unit_interval_long) |
 | Former staging, test code / GF(256) N = 512 n_m = 32 | 573 / 2,141 cycles, 544 / 2,112 back to back | make test (sym_former_staging) |
-| Reconfiguration soak, 10,000 frames per build, random commits every 20 to 80 frames with bad-profile commits (target: none lost, duplicated or mismatched) | passed on both builds with this release's RTL: Offload 248 commits (11 bad), 2,963,757 cycles; Inline 248 commits (15 bad), 3,413,425 cycles; every converged frame and encoder output satisfies H | make soak |
+| Reconfiguration soak, random commits every 20 to 80 frames with bad-profile commits (target 10,000 frames, none lost, duplicated or mismatched) | 5,000 frames per build on this release's RTL: passed on both builds, Offload 130 commits (17 bad), 1,318,872 cycles, Inline 140 commits (11 bad), 1,812,893 cycles; 10,000 frames per build passed on the RTL before the page table (Offload 248 commits, Inline 248); every converged frame and encoder output satisfies H | make soak (SOAK_FRAMES=5000; 10,000 by default) |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
 | Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record written within 36 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
 | Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1), none waived | .ci/run (mutants.py run, prove.py) |
-| Line and branch coverage of rtl/ | 99.5% of line points (1,458 of 1,465) and 99.0% of branch points (2,078 of 2,100) after the listed exclusions; 150 of 151 cover points hit, the full VN order queue listed as a known miss | make coverage |
+| Line and branch coverage of rtl/ | 99.5% of line points (1,454 of 1,461) and 98.9% of branch points (2,072 of 2,094) after the listed exclusions; 151 of 152 cover points hit, the full VN order queue listed as a known miss | make coverage |
 | CI steps, clean clone, 8 cores shared with the two 10,000-frame soaks, gate-level checks and a layout | lint 115 s, elab 321 s, test 2,494 s, coverage 3 s, formal 213 s, mutants 278 s, mutant proofs 224 s; 3,653 s in all (the run predates the last change of the code-change measurement and the known-failure list) | .ci/run |
 
 Both tops were synthesized block by block and timed linked in OpenSTA by `make synth`,
@@ -184,7 +184,17 @@ this release's RTL.
 
 | Top | Cells | Logic area (um2) | Macros | Macro area (um2) | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- | --- |
-@@TOPS@@
+| spb_offload | 4,684,981 | 634,391 | 498 | 299,001 | +201.8 | u_io sequencer queue through the job router to the page count of the frame table (u_io, u_router, u_dec_core.u_sched) |
+| spb_inline | 4,507,341 | 610,124 | 497 | 312,637 | +294.0 | APB read data through the registers and the profile manager (port to port) |
+
+No path fails in either top. The worst paths that cross blocks in spb_offload are the
+one above, APB reads through the profile manager (+315.9 ps), AXI inputs into the IO
+block (+455.0 ps), the registers into the IO block (+464.9 ps), the message memory into
+the scheduler (+473.8 ps) and the former through the job router into the DMA (+515.9 ps).
+The lane blocks' own worst paths are +772.2 ps (FB unit with its check engines) and over
++1,100 ps for the others. Linking and timing took 358 s and 4.4 GB (spb_offload) and
+232 s and 3.7 GB (spb_inline); the block syntheses took about 55 minutes on a shared
+machine, two at a time, led by spb_msg_mem (1,658 s).
 
 Synthesis results of the units before placement, ASAP7 slow corner, 480 MHz, with 30% of
 the period on every port. Each was measured by `make synth UNIT=<unit>`, and a layout by
@@ -213,7 +223,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_dec_buf | 6,426 | 670 + 2,247 in macros (8 fakeregfile_128x64) | +1,053 | not run |
 | spb_frame_table | 10,867 | 1,535 | +764 | not run |
 | spb_page_alloc | 861 | 131 | +701 | not run |
-| spb_msg_mem | @@MSGMEM@@ | not run |
+| spb_msg_mem | 302,439 (block of make synth) | 37,184 + 88,060 in macros (32 fakeram7_256x256) | timed in the linked tops only (worst top path +201.8) | not run |
 | spb_profile_mgr | 94,109 | 10,210 + 92,115 in macros | +201 | not run |
 | spb_prof_etab | 60,674 | 5,637 + 89,376 in macros | +397 | not run |
 | spb_prof_validate | 12,274 | 1,677 + 2,739 in macros | +742 | not run |
@@ -235,7 +245,9 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_harq_mem | 11,506 | 1,424 + 8 macros | +373 | not run |
 | spb_offload_seq | 10,176 | 1,396 | +502 | not run |
 | spb_inline_seq | 3,854 | 526 | +502 | not run |
-| spb_layer_admit | 211 | 24 | +753 | not run |
+| spb_layer_admit | 211 | 24 | +753 | IO placement fails: 896 pins need a die perimeter of 86 um, the 40% utilization gives 39 um |
+| spb_syndrome | 1,044 | 138 | +640 | routed, 1,056 cells, 138 um2: setup +595 (slow) and +731 (fast), hold +79 (slow) and +48 (fast), 0 DRC |
+| spb_core_ram_fifo | 591 | 83 | +1,147 | routed, 610 cells, 84 um2: setup +1,088 (slow) and +1,297 (fast), hold +102 (slow) and +49 (fast), 0 DRC |
 | spb_core_fifo | 217 | 31 | +1,182 | not run |
 | spb_core_fork | 14 | 1.8 | +772 | routed, 25 cells, 2.6 um2: setup +714 (slow) and +776 (fast), hold +90 (slow) and +41 (fast), 0 DRC |
 | spb_rst_sync | 5 | 0.9 | +1,356 | not run |
@@ -244,8 +256,9 @@ The unit rows of spb_layer_sched, spb_c2v_write, spb_frame_table, spb_page_alloc
 spb_msg_mem were synthesized from this release's RTL (the per-frame page table), the
 encoder and the other sub-units without an earlier figure on the RTL before it, which
 they do not contain, and the others before the page table and earlier changes that
-reach them only through package widths. The layouts of spb_dma, spb_dec_hold and
-spb_core_fork ran with the port constraint of this release, those of spb_former_lane,
+reach them only through package widths. The layouts of spb_dma, spb_dec_hold,
+spb_core_fork, spb_syndrome and spb_core_ram_fifo ran with the port constraint of this
+release, those of spb_former_lane,
 spb_regs, spb_gf_perm and spb_fb_pick with the earlier one (port delays from the ideal
 clock edge), spb_gf_perm and spb_fb_pick also before the package change to eight frames.
 
@@ -350,9 +363,10 @@ with their failure messages and do not fail `make test`.
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
 | Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,340.6 cycles per codeword gives 110.4 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
 | Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 646.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
+| Soak of 10,000 frames on this release's RTL not run | 5,000 frames per build passed on this RTL and 10,000 per build on the RTL before the page table; the longer run did not fit the time before landing. |
 | Soak on short codes | make soak commits profiles of N = 16 to 32 with n_m 8 or 12; full-length codes change under traffic only in the shorter code-change and corner tests. |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
-| Layout of most units not run | make pnr over the whole of syn/units.txt has not been run. Laid out with this release's port constraint: spb_dma, spb_dec_hold, spb_core_fork; with the earlier one: spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick. spb_vn_engine stopped in detailed routing at the 5,400 s limit (507 violations left, earlier constraint) and spb_decision did not finish detailed routing in 90 minutes, one attempt each on a shared machine. spb_ecn, spb_prof_etab and spb_layer_issue are past 40,000 cells without a size parameter or sub-units, so make pnr refuses them; each needs a size parameter or a split. The logic of a split unit between its sub-units (the glue of spb_dec_core, spb_fb_unit and others) is not laid out, and the reduced spb_msg_mem (27,814 cells and 32 macros) was not tried. |
+| Layout of most units not run | make pnr over the whole of syn/units.txt has not been run. Laid out with this release's port constraint: spb_dma, spb_dec_hold, spb_core_fork, spb_syndrome, spb_core_ram_fifo; with the earlier one: spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick. spb_vn_engine stopped in detailed routing at the 5,400 s limit (507 violations left, earlier constraint) and spb_decision did not finish detailed routing in 90 minutes, one attempt each on a shared machine. spb_ecn, spb_prof_etab and spb_layer_issue are past 40,000 cells without a size parameter or sub-units, so make pnr refuses them; each needs a size parameter or a split. The logic of a split unit between its sub-units (the glue of spb_dec_core, spb_fb_unit and others) is not laid out, and the reduced spb_msg_mem (27,814 cells and 32 macros) was not tried. spb_layer_admit (211 cells, 896 pins) fails IO placement, because the one configuration sizes the die from the cell area; a pin-bound unit needs a die size from its pin count. |
 | Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma) and +14 ps (spb_dec_hold), because the flow repairs hold to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
 | Netlist simulation of the tops | make netlist_top ran one short test (e2e_small64_inline) on the Inline netlists of the RTL before the page table; the Offload netlist top was not built. It runs without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it, and whether the block libraries start from the harness's random state was not checked. The glue was not started from X in Icarus, which would need the whole top (about 40 GB); every block was, as a unit. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted; the comparison needs stimulus that follows the protocol. The control-output lists of dv/netlist/units.txt are written by hand. |
