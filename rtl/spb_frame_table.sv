@@ -519,7 +519,25 @@ module spb_frame_table
     end
   end
 
-  assign frame_info = info_q;
+  // Frame width
+  // The C2V write port's ready follows the word count of the frame that its tag
+  // names, so the width of a frame never staged must be known after reset.
+  logic [NUM_FRAMES-1:0] wide_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wide_q <= '0;
+    end else if (job_fire && job_frame) begin
+      wide_q[free_frame] <= (job_hdr.nm > NM_NARROW);
+    end
+  end
+
+  always_comb begin
+    frame_info = info_q;
+    for (int f = 0; f < NUM_FRAMES; f++) begin
+      frame_info[f].cfg.wide = wide_q[f];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Copy release, one per cycle

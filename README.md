@@ -175,7 +175,7 @@ named.
 | Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record written within 36 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
 | Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1), none waived | .ci/run (mutants.py run, prove.py) |
 | Line and branch coverage of rtl/ | 99.5% of line points (1,454 of 1,461) and 98.9% of branch points (2,072 of 2,094) after the listed exclusions; 151 of 152 cover points hit, the full VN order queue listed as a known miss | make coverage |
-| CI steps, clean clone, 8 cores shared with the two 10,000-frame soaks, gate-level checks and a layout | lint 115 s, elab 321 s, test 2,494 s, coverage 3 s, formal 213 s, mutants 278 s, mutant proofs 224 s; 3,653 s in all (the run predates the last change of the code-change measurement and the known-failure list) | .ci/run |
+| CI steps, clean clone, 8 cores shared with a full-top synthesis, two 5,000-frame soaks and small layouts | lint 113 s, elab 371 s, test 2,030 s, coverage 4 s, formal 246 s, mutants 277 s, mutant proofs 229 s; 3,275 s in all | .ci/run |
 
 Both tops were synthesized block by block and timed linked in OpenSTA by `make synth`,
 before placement, at the ASAP7 slow corner and 480 MHz (period 2,083 ps), with the
@@ -374,6 +374,6 @@ with their failure messages and do not fail `make test`.
 | VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
 | Formal bounds at small settings | The completion-queue progress bound is proved with write responses at most one cycle late (simulation checks the stall-based form at any latency); the sorter saturation proof runs at GF(64) with n_m = 8. |
-| CI over its half-hour aim | The last run took 3,653 s (61 min) on a machine shared with two soaks and gate-level checks. make test dominates (2,494 s): the two top builds take about 15 minutes each under that load, and the two random-structure throughput tests (about 1,250 s each) and the random code-change tests (about 1,100 s each) follow them on the critical path. A replay of the measured test times with eight workers gives about 2,010 s for make test. |
+| CI over its half-hour aim | The last run took 3,275 s (55 min) on a machine shared with a full-top synthesis, two soaks and layouts. make test dominates (2,030 s): the two top builds take about 7 minutes each, and the two random-structure throughput tests and the random code-change tests follow them on the critical path. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
 | Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers and the environment of the two completion-queue proofs. |
