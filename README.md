@@ -264,7 +264,10 @@ clock edge), spb_gf_perm and spb_fb_pick also before the package change to eight
 
 `make xcheck` synthesizes the units below, starts every flop at X in Icarus and checks
 that every listed control output is known after reset. All 28 pass; the 18 units from
-spb_layer_sched down were run on the RTL before the page table. The decoder-core
+spb_layer_sched down were run on the RTL before the page table. On this release's RTL,
+the block netlist of spb_msg_mem (302,439 cells) and the netlist of spb_layer_sched
+(316,687 cells) pass too; the first run of the new spb_layer_sched found the C2V write
+ready unknown after reset, which the frame table's reset frame-width bits fixed. The decoder-core
 units were also checked as the block netlists of make synth, with the parameters they
 get in the tops (spb_layer_sched with its four sub-blocks, 303,717 cells, spb_msg_mem,
 spb_gf_perm, spb_fb_unit with its check engines, 312,647 cells, spb_regs and
