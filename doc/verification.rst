@@ -428,8 +428,9 @@ README, Measured Results.
        timing models
      - partly
    * - make pnr at both corners, every net routed, no DRC
-     - spb_dma, spb_dec_hold, spb_core_fork, spb_fb_pick, spb_former_lane, spb_gf_perm
-       and spb_regs routed clean at both corners. spb_vn_engine and spb_decision did not
+     - spb_dma, spb_dec_hold, spb_core_fork, spb_syndrome, spb_core_ram_fifo,
+       spb_enc_pack, spb_former_write, spb_fb_pick, spb_former_lane, spb_gf_perm and
+       spb_regs routed clean at both corners. spb_vn_engine and spb_decision did not
        finish detailed routing, and the other units were not laid out
      - listed miss
    * - Synthesized netlist passes one top-level test

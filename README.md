@@ -219,7 +219,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_layer_issue | 68,459 | 9,443 | +242 | not run |
 | spb_edge_fetch | 21,919 | 3,068 | +910 | not run |
 | spb_c2v_write | 27,540 | 3,640 | +404 | not run |
-| spb_former_write | 1,545 | 2 fakeregfile_128x64 in macros | +410 | not run |
+| spb_former_write | 1,545 | 2 fakeregfile_128x64 in macros | +410 | routed, 3,235 cells, 292 um2 + 4 macros: setup +86 (slow) and +501 (fast), hold +84 (slow) and +21 (fast), 0 DRC |
 | spb_dec_buf | 6,426 | 670 + 2,247 in macros (8 fakeregfile_128x64) | +1,053 | not run |
 | spb_frame_table | 10,867 | 1,535 | +764 | not run |
 | spb_page_alloc | 861 | 131 | +701 | not run |
@@ -235,7 +235,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_encoder | 100,524 | 13,420 + 7,885 in macros | +842 | not run |
 | spb_enc_info | 4,437 | 592 | +1,080 | not run |
 | spb_enc_out | 25,938 | 3,560 | +778 | not run |
-| spb_enc_pack | 1,439 | 233 | +1,214 | not run |
+| spb_enc_pack | 1,439 | 233 | +1,214 | routed, 1,535 cells, 243 um2: setup +890 (slow) and +1,207 (fast), hold +79 (slow) and +36 (fast), 0 DRC |
 | spb_enc_scan | 10,465 | 1,459 + 1 macro | +710 | not run |
 | spb_enc_solve | 32,334 | 4,218 + 4 macros | +730 | not run |
 | spb_gf_tables | 21,946 | 3,126 | +671 | not run |
@@ -257,8 +257,8 @@ spb_msg_mem were synthesized from this release's RTL (the per-frame page table),
 encoder and the other sub-units without an earlier figure on the RTL before it, which
 they do not contain, and the others before the page table and earlier changes that
 reach them only through package widths. The layouts of spb_dma, spb_dec_hold,
-spb_core_fork, spb_syndrome and spb_core_ram_fifo ran with the port constraint of this
-release, those of spb_former_lane,
+spb_core_fork, spb_syndrome, spb_core_ram_fifo, spb_enc_pack and spb_former_write ran
+with the port constraint of this release, those of spb_former_lane,
 spb_regs, spb_gf_perm and spb_fb_pick with the earlier one (port delays from the ideal
 clock edge), spb_gf_perm and spb_fb_pick also before the package change to eight frames.
 
@@ -369,7 +369,7 @@ with their failure messages and do not fail `make test`.
 | Soak of 10,000 frames on this release's RTL not run | 5,000 frames per build passed on this RTL and 10,000 per build on the RTL before the page table; the longer run did not fit the time before landing. |
 | Soak on short codes | make soak commits profiles of N = 16 to 32 with n_m 8 or 12; full-length codes change under traffic only in the shorter code-change and corner tests. |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
-| Layout of most units not run | make pnr over the whole of syn/units.txt has not been run. Laid out with this release's port constraint: spb_dma, spb_dec_hold, spb_core_fork, spb_syndrome, spb_core_ram_fifo; with the earlier one: spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick. spb_vn_engine stopped in detailed routing at the 5,400 s limit (507 violations left, earlier constraint) and spb_decision did not finish detailed routing in 90 minutes, one attempt each on a shared machine. spb_ecn, spb_prof_etab and spb_layer_issue are past 40,000 cells without a size parameter or sub-units, so make pnr refuses them; each needs a size parameter or a split. The logic of a split unit between its sub-units (the glue of spb_dec_core, spb_fb_unit and others) is not laid out, and the reduced spb_msg_mem (27,814 cells and 32 macros) was not tried. spb_layer_admit (211 cells, 896 pins) fails IO placement, because the one configuration sizes the die from the cell area; a pin-bound unit needs a die size from its pin count. |
+| Layout of most units not run | make pnr over the whole of syn/units.txt has not been run. Laid out with this release's port constraint: spb_dma, spb_dec_hold, spb_core_fork, spb_syndrome, spb_core_ram_fifo, spb_enc_pack, spb_former_write; with the earlier one: spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick. spb_vn_engine stopped in detailed routing at the 5,400 s limit (507 violations left, earlier constraint) and spb_decision did not finish detailed routing in 90 minutes, one attempt each on a shared machine. spb_ecn, spb_prof_etab and spb_layer_issue are past 40,000 cells without a size parameter or sub-units, so make pnr refuses them; each needs a size parameter or a split. The logic of a split unit between its sub-units (the glue of spb_dec_core, spb_fb_unit and others) is not laid out, and the reduced spb_msg_mem (27,814 cells and 32 macros) was not tried. spb_layer_admit (211 cells, 896 pins) fails IO placement, because the one configuration sizes the die from the cell area; a pin-bound unit needs a die size from its pin count. |
 | Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma) and +14 ps (spb_dec_hold), because the flow repairs hold to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
 | Netlist simulation of the tops | make netlist_top ran one short test (e2e_small64_inline) on the Inline netlists of the RTL before the page table; the Offload netlist top was not built. It runs without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it, and whether the block libraries start from the harness's random state was not checked. The glue was not started from X in Icarus, which would need the whole top (about 40 GB); every block was, as a unit. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted; the comparison needs stimulus that follows the protocol. The control-output lists of dv/netlist/units.txt are written by hand. |
