@@ -180,7 +180,8 @@ named.
 Both tops were synthesized block by block and timed linked in OpenSTA by `make synth`,
 before placement, at the ASAP7 slow corner and 480 MHz (period 2,083 ps), with the
 port delays of syn/constraint.sdc at the top's ports. The figures below were measured on
-this release's RTL.
+this release's RTL before its last change (eight reset frame-width flops in the frame
+table).
 
 | Top | Cells | Logic area (um2) | Macros | Macro area (um2) | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- | --- |
