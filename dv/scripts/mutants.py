@@ -16,13 +16,20 @@ import time
 from dataclasses import dataclass
 from pathlib import Path
 
+import run_tests
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path("dv/mutants/mutants.tsv")
 OPERATORS = Path("dv/mutants/operators.txt")
 BUILD_DIR = Path(os.environ.get("SPB_BUILD_DIR", "build"))
 WORK = BUILD_DIR / "mutants"
 BASELINE = BUILD_DIR / "logs/results.json"
+RESULTS = WORK / "results.json"
 COPIED = ("rtl", "dv", "sw", "Makefile")
+FILE_LISTS = ("rtl/spb_offload.f", "rtl/spb_inline.f")
+GENERATED = {"rtl/spb_fb_sched_rom.sv"}
+ROWS = 30
+NO_TEST = "-"
 COLUMNS = ("id", "file", "line", "class", "old", "new", "test", "status", "ci", "note")
 MAX_WAIVED = 2
 
@@ -190,11 +197,20 @@ def candidate_lines(text, operators):
     """Line number to (class, mutations) for every line that can be mutated."""
     candidates = {}
     in_block = False
+    conditional = 0
     for number, line in enumerate(text.splitlines(), start=1):
         stripped = line.strip()
         if in_block:
             if "*/" in stripped:
                 in_block = False
+            continue
+
+        # One branch of a conditional block is left out of every test build
+        if re.match(r"`(ifdef|ifndef)\b", stripped):
+            conditional += 1
+        elif stripped.startswith("`endif") and conditional:
+            conditional -= 1
+        if conditional:
             continue
         if stripped.startswith("/*"):
             in_block = "*/" not in stripped
@@ -224,51 +240,81 @@ def shuffled(items, seed):
     )
     if result.returncode != 0:
         raise SystemExit(f"shuf failed: {result.stderr.strip()}")
-    return [int(item) for item in result.stdout.split()]
+    return result.stdout.split()
+
+
+def rtl_files():
+    """Every hand-written RTL file of the shipped builds."""
+    names = set()
+    for filelist in FILE_LISTS:
+        names.update(line.split("#", 1)[0].strip() for line in Path(filelist).read_text().splitlines())
+    return sorted(name for name in names if name and name not in GENERATED)
 
 
 def draw(options):
-    unit = Path(options.unit)
-    if unit.is_absolute():
-        raise SystemExit("--unit must be a path relative to the repository root")
-    if not unit.is_file():
-        raise SystemExit(f"{unit}: not found")
+    """Fill the table up to ROWS rows, half of them control. The lines come
+    from one shuf over every candidate line of the RTL, seeded by the first new
+    id, and each line's operator from a generator seeded by the same id and the
+    line, so nothing but the test is chosen by hand."""
     operators = read_operators(OPERATORS)
     rows = read_table(TABLE)
+    wanted = {klass: ROWS // 2 - sum(row.klass == klass for row in rows) for klass in ("control", "datapath")}
+    if sum(max(0, count) for count in wanted.values()) == 0:
+        raise SystemExit(f"{TABLE} holds {len(rows)} rows, {ROWS} needed, nothing to draw")
 
-    taken = {row.line for row in rows if row.file == unit.as_posix()}
-    candidates = candidate_lines(unit.read_text(), operators)
-    pool = [number for number, (klass, _) in sorted(candidates.items())
-            if number not in taken and options.klass in ("any", klass)]
-    if len(pool) < options.count:
-        raise SystemExit(f"{unit}: only {len(pool)} candidate lines left, {options.count} asked for")
+    taken = {(row.file, row.line) for row in rows}
+    candidates = {}
+    for name in rtl_files():
+        for number, entry in candidate_lines(Path(name).read_text(), operators).items():
+            if (name, number) not in taken:
+                candidates[f"{name}:{number}"] = entry
 
-    numbers = [0] + [int(row.id[1:]) for row in rows if re.fullmatch(r"M\d+", row.id)]
+    # Ids of rows that left the table stay in its comments and are not reused
+    kept = re.findall(r"^(?:# )?M(\d+)(?=\t| \S+ left the table)", TABLE.read_text(), re.M)
+    numbers = [0] + [int(number) for number in kept]
     next_id = max(numbers) + 1
-    lines = unit.read_text().splitlines()
+    seed = f"M{next_id:03d}"
     drawn = []
-    for number in shuffled(pool, options.seed)[:options.count]:
-        klass, found = candidates[number]
-        chooser = random.Random(f"{options.seed}:{unit.as_posix()}:{number}")
+    for key in shuffled(sorted(candidates), seed):
+        klass, found = candidates[key]
+        if wanted[klass] <= 0:
+            continue
+        name, number = key.rsplit(":", 1)
+        chooser = random.Random(f"{seed}:{key}")
         _, mutated = chooser.choice(found)
-        drawn.append(Row(
-            id=f"M{next_id:03d}",
-            file=unit.as_posix(),
-            line=number,
-            klass=klass,
-            old=lines[number - 1].strip(),
-            new=mutated.strip(),
-            test=options.test,
-            status="drawn",
-            ci="no",
-            note="",
-        ))
+        old = Path(name).read_text().splitlines()[int(number) - 1].strip()
+        drawn.append(Row(f"M{next_id:03d}", name, int(number), klass, old, mutated.strip(), NO_TEST, "drawn", "no", ""))
+        wanted[klass] -= 1
         next_id += 1
 
     append_rows(TABLE, drawn)
     for row in drawn:
         print(f"{row.id} {row.file}:{row.line} [{row.klass}] {row.old!r} -> {row.new!r}")
-    print(f"{len(drawn)} rows appended to {TABLE}")
+    print(f"{len(drawn)} rows appended to {TABLE}, seed {seed}; name a test that covers each file in its test column")
+    return 0
+
+
+def retire(options):
+    """Remove rows whose line is gone or that the last run found not to build."""
+    rows = {row.id: row for row in read_table(TABLE)}
+    outcomes = json.loads(RESULTS.read_text()) if RESULTS.is_file() else {}
+    leaving = {}
+    for ident in options.ids:
+        row = rows.get(ident)
+        if row is None:
+            raise SystemExit(f"{ident}: not in {TABLE}")
+        if where_now(row).startswith(("line gone", f"{row.file} is gone")):
+            reason = "line gone"
+        elif outcomes.get(ident) == "build":
+            reason = "does not build"
+        else:
+            raise SystemExit(f"{ident}: its line is still there and it built in the last run, so it stays")
+        print(f"{ident} {row.file}:{row.line} leaves the table: {reason}")
+        leaving[ident] = f"# {ident} {row.file}:{row.line} left the table: {reason}\n"
+
+    # A comment takes the row's place
+    lines = TABLE.read_text().splitlines(keepends=True)
+    TABLE.write_text("".join(leaving.get(raw.split("\t", 1)[0], raw) for raw in lines))
     return 0
 
 
@@ -299,6 +345,13 @@ def make_copy(row):
         else:
             copy.mkdir(parents=True, exist_ok=True)
             shutil.copy2(name, copy / name)
+    # The test step's model of the row's test is copied in with its time
+    # stamps, so the build compiles only what the changed line reaches.
+    test = next((test for test in run_tests.parse_testlist(run_tests.TESTLIST)[0] if test["name"] == row.test), None)
+    model = BUILD_DIR / test["build"] if test and test["build"] else None
+    if model and model.is_dir():
+        shutil.copytree(model, copy / "build" / test["build"], symlinks=True)
+
     target = copy / row.file
     lines = target.read_text().splitlines(keepends=True)
     body = lines[row.line - 1].rstrip("\r\n")
@@ -312,7 +365,7 @@ def run_mutant(row):
     """Outcome (killed, survived, build, timeout or no-test) and reason."""
     start = time.monotonic()
     copy = make_copy(row)
-    environment = dict(os.environ, SPB_JOBS="1", COVERAGE="0", SPB_BUILD_DIR="build")
+    environment = dict(os.environ, SPB_JOBS="1", COVERAGE=os.environ.get("COVERAGE", "1"), SPB_BUILD_DIR="build")
     command = [sys.executable, "dv/scripts/run_tests.py", "--filter", f"^{re.escape(row.test)}$", "--jobs", "1"]
     with open(copy / "run_tests.log", "w") as output:
         subprocess.run(command, cwd=copy, env=environment, stdout=output, stderr=subprocess.STDOUT, check=False)
@@ -371,9 +424,14 @@ def run(options):
             runnable.append(row)
 
     killed = 0
+    outcomes = json.loads(RESULTS.read_text()) if RESULTS.is_file() else {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         for row, (outcome, reason, seconds) in zip(runnable, pool.map(run_mutant, runnable)):
             where = f"{row.id} {row.file}:{row.line} [{row.klass}] {row.test} ({seconds:.0f} s)"
+            outcomes[row.id] = outcome
+            RESULTS.write_text(json.dumps(outcomes, indent=1) + "\n")
+            if outcome == "killed" and options.record and row.status == "drawn":
+                record(row.id, "caught")
             if outcome == "killed":
                 print(f"PASS {where} killed: {reason}", flush=True)
                 killed += 1
@@ -396,11 +454,24 @@ def run(options):
     return 0 if failed == 0 else 1
 
 
+def record(ident, status):
+    """Set a drawn row's status and enable it in CI."""
+    lines = TABLE.read_text().splitlines(keepends=True)
+    for index, raw in enumerate(lines):
+        fields = raw.rstrip("\n").split("\t")
+        if fields[0] == ident and len(fields) == len(COLUMNS):
+            fields[7], fields[8] = status, "yes"
+            lines[index] = "\t".join(fields) + "\n"
+    TABLE.write_text("".join(lines))
+
+
 def check(options):
     rows = read_table(TABLE)
     stale = 0
     for row in rows:
         problem = where_now(row)
+        if row.test == NO_TEST:
+            problem = "no test named yet"
         if problem:
             print(f"FAIL {row.id} {row.file}:{row.line}: {problem}")
             stale += 1
@@ -425,16 +496,15 @@ def main():
     )
     commands = parser.add_subparsers(dest="command", required=True)
 
-    draw_parser = commands.add_parser("draw", help="append rows drawn from one RTL file")
-    draw_parser.add_argument("--unit", required=True, help="RTL file, relative to the repository root")
-    draw_parser.add_argument("--count", type=int, required=True)
-    draw_parser.add_argument("--seed", required=True)
-    draw_parser.add_argument("--test", required=True, help="test expected to catch the rows")
-    draw_parser.add_argument("--class", dest="klass", choices=("any", "control", "datapath"), default="any")
+    commands.add_parser("draw", help=f"append rows drawn across the RTL until the table holds {ROWS}")
+
+    retire_parser = commands.add_parser("retire", help="remove rows whose line is gone or that did not build")
+    retire_parser.add_argument("ids", nargs="+")
 
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--ids", nargs="+")
     run_parser.add_argument("--only-enabled", action="store_true", help="only rows with ci = yes")
+    run_parser.add_argument("--record", action="store_true", help="mark drawn rows that are killed as caught, in CI")
     cores = os.cpu_count() or 2
     run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("SPB_JOBS", max(1, min(4, cores // 2)))))
 
@@ -442,13 +512,8 @@ def main():
 
     options = parser.parse_args()
     os.chdir(ROOT)
-    if options.command == "draw":
-        if options.count < 1:
-            raise SystemExit("--count must be at least 1")
-        return draw(options)
-    if options.command == "run":
-        return run(options)
-    return check(options)
+    handlers = {"draw": draw, "retire": retire, "run": run, "check": check}
+    return handlers[options.command](options)
 
 
 if __name__ == "__main__":
