@@ -10,7 +10,7 @@ ARGS   ?=
 # Yosys's abc can hang on a long TMPDIR, so every yosys run uses /tmp.
 YOSYS := TMPDIR=/tmp yosys
 
-.PHONY: all lint elab test mutants clean format soak
+.PHONY: all lint elab test mutants clean format soak measure
 .PHONY: accuracy coverage formal synth pnr netlist xcheck netlist_top help
 
 all: lint elab test
@@ -32,19 +32,22 @@ format:
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
+# Both builds are read side by side
 elab:
-	@cd $(ROOT) && mkdir -p build/elab && status=0; \
+	@cd $(ROOT) && mkdir -p build/elab && pids=""; \
 	for build in $(BUILDS); do \
-	  start=$$(date +%s); \
-	  echo "elab $$build: yosys read_slang, log in build/elab/$$build.log"; \
-	  if $(YOSYS) -q -l build/elab/$$build.log \
-	       -p "read_slang -f rtl/spb_$$build.f --top spb_$$build; script dv/scripts/elab.ys"; then \
-	    echo "elab $$build: clean ($$(( $$(date +%s) - start )) s)"; \
-	  else \
-	    echo "elab $$build: FAILED ($$(( $$(date +%s) - start )) s)"; \
-	    status=1; \
-	  fi; \
+	  ( start=$$(date +%s); \
+	    if $(YOSYS) -q -l build/elab/$$build.log \
+	         -p "read_slang -f rtl/spb_$$build.f --top spb_$$build; script dv/scripts/elab.ys"; then \
+	      echo "elab $$build: clean ($$(( $$(date +%s) - start )) s, log in build/elab/$$build.log)"; \
+	    else \
+	      echo "elab $$build: FAILED ($$(( $$(date +%s) - start )) s, log in build/elab/$$build.log)"; \
+	      exit 1; \
+	    fi ) & \
+	  pids="$$pids $$!"; \
 	done; \
+	status=0; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
 	exit $$status
 
 # -----------------------------------------------------------------------------
@@ -59,8 +62,9 @@ test:
 # without it. Verilator skips a model whose sources are unchanged.
 BUILD_DIR ?= $(or $(SPB_BUILD_DIR),build)
 COVERAGE  ?= 1
-TOP_JOBS  ?= $(or $(SPB_TOP_JOBS),4)
-TB_JOBS   ?= 2
+CORES     := $(shell nproc)
+TOP_JOBS  ?= $(or $(SPB_TOP_JOBS),$(if $(filter 1 2 3,$(CORES)),$(CORES),4))
+TB_JOBS   ?= $(if $(filter 1,$(CORES)),1,2)
 
 SIM_FLAGS := -Wno-fatal --assert --x-initial unique --x-assign unique -O2 \
              --output-groups 0 -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb/common
@@ -164,6 +168,10 @@ soak:
 	for pid in $$pids; do wait $$pid || status=1; done; \
 	exit $$status
 
+# Long measurements without a target, outside make test
+measure:
+	cd $(ROOT) && $(PYTHON) dv/scripts/run_tests.py --testlist dv/tests/measurelist.txt $(ARGS)
+
 # Fixed-point model against floating-point BP, 5,000 frames per point
 accuracy:
 	cd $(ROOT) && $(PYTHON) dv/scripts/accuracy.py --frames 5000
@@ -245,6 +253,7 @@ help:
 	@echo "make formal     SymbiYosys proofs"
 	@echo "make mutants    deliberate RTL test bugs against their tests"
 	@echo "make soak       reconfiguration soak of both builds"
+	@echo "make measure    long measurements without a target (dv/tests/measurelist.txt)"
 	@echo "make accuracy   fixed-point model against floating-point BP"
 	@echo "make synth      ASAP7 synthesis of both tops by blocks, timed linked (UNIT=<module> for one unit)"
 	@echo "make pnr        ASAP7 layout of every unit in syn/units.txt (UNIT=<module> for one unit)"

@@ -29,6 +29,43 @@ slang_flags=(
 
 status=0
 
+builds=("$@")
+if [[ ${#builds[@]} -eq 0 ]]; then
+  builds=(offload inline)
+fi
+
+# Both builds are linted side by side, each into its own log
+lint_build() {
+  local build=$1
+  local filelist=rtl/spb_${build}.f
+  local top=spb_${build}
+  local result=0
+  if [[ ! -f $filelist ]]; then
+    echo "lint $build: $filelist missing"
+    return 1
+  fi
+
+  echo "lint $build: verilator"
+  if ! verilator --lint-only --quiet-stats -Wall "$waivers" -f "$filelist" --top-module "$top"; then
+    echo "lint $build: verilator failed"
+    result=1
+  fi
+
+  echo "lint $build: slang"
+  if ! slang "${slang_flags[@]}" -f "$filelist" --top "$top"; then
+    echo "lint $build: slang failed"
+    result=1
+  fi
+  return $result
+}
+
+logs=$(mktemp -d)
+pids=()
+for build in "${builds[@]}"; do
+  lint_build "$build" >"$logs/$build.log" 2>&1 &
+  pids+=($!)
+done
+
 # Generated tables
 if ! python3 rtl/spb_fb_sched_rom.py --check; then
   echo "lint: rtl/spb_fb_sched_rom.sv differs from its generator"
@@ -67,41 +104,24 @@ if [[ ${#formatted[@]} -eq 0 ]]; then
   echo "lint: no files to check the layout of (FORMATTED is empty)"
   status=1
 fi
-for file in "${formatted[@]}"; do
-  if ! verible-verilog-syntax "$file" >/dev/null 2>&1; then
-    echo "lint: $file: Verible cannot parse it"
-    status=1
-  elif ! verible-verilog-format --flagfile=dv/scripts/verible_format.flags --verify "$file" >/dev/null 2>&1; then
-    echo "lint: $file: not in the Verible layout (make format)"
-    status=1
+check_layout() {
+  if ! verible-verilog-syntax "$1" >/dev/null 2>&1; then
+    echo "lint: $1: Verible cannot parse it"
+    return 1
+  elif ! verible-verilog-format --flagfile=dv/scripts/verible_format.flags --verify "$1" >/dev/null 2>&1; then
+    echo "lint: $1: not in the Verible layout (make format)"
+    return 1
   fi
-done
-
-builds=("$@")
-if [[ ${#builds[@]} -eq 0 ]]; then
-  builds=(offload inline)
+}
+export -f check_layout
+if ! printf '%s\n' "${formatted[@]}" | xargs -P "$(nproc)" -I{} bash -c 'check_layout "$1"' _ {}; then
+  status=1
 fi
 
-for build in "${builds[@]}"; do
-  filelist=rtl/spb_${build}.f
-  top=spb_${build}
-  if [[ ! -f $filelist ]]; then
-    echo "lint $build: $filelist missing"
-    status=1
-    continue
-  fi
-
-  echo "lint $build: verilator"
-  if ! verilator --lint-only --quiet-stats -Wall "$waivers" -f "$filelist" --top-module "$top"; then
-    echo "lint $build: verilator failed"
-    status=1
-  fi
-
-  echo "lint $build: slang"
-  if ! slang "${slang_flags[@]}" -f "$filelist" --top "$top"; then
-    echo "lint $build: slang failed"
-    status=1
-  fi
+for index in "${!builds[@]}"; do
+  wait "${pids[$index]}" || status=1
+  cat "$logs/${builds[$index]}.log"
 done
+rm -rf "$logs"
 
 exit $status

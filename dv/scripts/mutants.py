@@ -16,8 +16,6 @@ import time
 from dataclasses import dataclass
 from pathlib import Path
 
-import run_tests
-
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path("dv/mutants/mutants.tsv")
 OPERATORS = Path("dv/mutants/operators.txt")
@@ -345,13 +343,6 @@ def make_copy(row):
         else:
             copy.mkdir(parents=True, exist_ok=True)
             shutil.copy2(name, copy / name)
-    # The test step's model of the row's test is copied in with its time
-    # stamps, so the build compiles only what the changed line reaches.
-    test = next((test for test in run_tests.parse_testlist(run_tests.TESTLIST)[0] if test["name"] == row.test), None)
-    model = BUILD_DIR / test["build"] if test and test["build"] else None
-    if model and model.is_dir():
-        shutil.copytree(model, copy / "build" / test["build"], symlinks=True)
-
     target = copy / row.file
     lines = target.read_text().splitlines(keepends=True)
     body = lines[row.line - 1].rstrip("\r\n")
@@ -365,7 +356,10 @@ def run_mutant(row):
     """Outcome (killed, survived, build, timeout or no-test) and reason."""
     start = time.monotonic()
     copy = make_copy(row)
-    environment = dict(os.environ, SPB_JOBS="1", COVERAGE=os.environ.get("COVERAGE", "1"), SPB_BUILD_DIR="build")
+    # The copy builds its own model without coverage. A copy of the test
+    # step's model would not save time, because Verilator rewrites every
+    # generated file and make then compiles them all again.
+    environment = dict(os.environ, SPB_JOBS="1", COVERAGE="0", SPB_BUILD_DIR="build")
     command = [sys.executable, "dv/scripts/run_tests.py", "--filter", f"^{re.escape(row.test)}$", "--jobs", "1"]
     with open(copy / "run_tests.log", "w") as output:
         subprocess.run(command, cwd=copy, env=environment, stdout=output, stderr=subprocess.STDOUT, check=False)

@@ -180,6 +180,7 @@ def verdict(test, category, reason, text, known):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Build and run the test list.")
+    parser.add_argument("--testlist", type=Path, default=TESTLIST, help=f"test list (default: {TESTLIST})")
     parser.add_argument("--filter", help="run only tests whose name matches this regular expression")
     parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="tests run at once (default: nproc)")
@@ -187,7 +188,7 @@ def main():
     options = parser.parse_args()
     os.chdir(ROOT)
 
-    tests, errors = parse_testlist(TESTLIST)
+    tests, errors = parse_testlist(options.testlist)
     known, known_errors = parse_known_failures(KNOWN_FAILURES)
     errors += known_errors
     if options.filter:
@@ -206,16 +207,22 @@ def main():
     # Builds and tests share the workers. A build starts whenever a build slot
     # is free, and a test as soon as its model is built, longest first, so the
     # long top-level tests do not wait behind the build phase or the short tests.
+    # Models are built in the order of their tests' total seconds, a test
+    # without a recorded time counting as the median one, so that the tops go
+    # first and a model whose tests were never timed does not jump ahead.
     COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
     seconds = read_seconds(TEST_SECONDS)
     estimate = {test["name"]: seconds.get(test["name"], float(test["timeout"])) for test in tests}
-    waiting = {}
+    known_seconds = sorted(seconds.values()) or [0.0]
+    median = known_seconds[len(known_seconds) // 2]
+    waiting, work = {}, {}
     for index, test in enumerate(tests):
         waiting.setdefault(test["build"], []).append((-estimate[test["name"]], index))
+        work[test["build"]] = work.get(test["build"], 0.0) + seconds.get(test["name"], median)
     ready = waiting.pop(None, [])
     heapq.heapify(ready)
-    builds = sorted(waiting, key=lambda key: min(waiting[key]))
-    build_slots = max(1, int(os.environ.get("SPB_JOBS", "4")))
+    builds = sorted(waiting, key=lambda key: -work[key])
+    build_slots = max(1, int(os.environ.get("SPB_JOBS", max(2, (os.cpu_count() or 2) // 2))))
     problems, results = {}, [None] * len(tests)
     counts = {"PASS": 0, "KNOWN": 0, "FAIL": len(errors)}
     state = {"building": 0}
@@ -277,12 +284,14 @@ def main():
         seconds.update({result["name"]: result["seconds"] for result in results if result["verdict"] != "FAIL"})
         write_seconds(TEST_SECONDS, seconds)
 
-    if not options.filter:
+    if not options.filter and options.testlist == TESTLIST:
         for name in sorted(set(known) - {test["name"] for test in tests}):
             print(f"FAIL {name} is listed as a known failure but is not in the test list")
             counts["FAIL"] += 1
     LOG_DIR.mkdir(parents=True, exist_ok=True)
-    (LOG_DIR / "results.json").write_text(json.dumps({"errors": errors, "tests": results}, indent=1) + "\n")
+    # make coverage and the mutant run read the results of the main list only
+    summary = "results.json" if options.testlist == TESTLIST else f"results_{options.testlist.stem}.json"
+    (LOG_DIR / summary).write_text(json.dumps({"errors": errors, "tests": results}, indent=1) + "\n")
     print(f"known failures: {counts['KNOWN']}")
     print(f"{counts['PASS']} passed, {counts['FAIL']} failed")
     return 0 if counts["FAIL"] == 0 else 1
