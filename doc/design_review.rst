@@ -115,7 +115,7 @@ The findings and their status are listed below.
      - Output writes and HARQ streams run one request at a time in the Offload sequencer and result path.
      - medium
      - Measured and kept, because the decoder core sets the pace: back-to-back test-code jobs through the Offload top take 3,303 cycles per codeword with a 200-cycle memory latency (target 3,600). The HARQ lock wait path, which serialized streams never use, is removed.
-     - offload_slow_memory.
+     - throughput_testcode_offload; offload_slow_memory in make measure.
 
 2. Open Points
 ==============
@@ -150,6 +150,6 @@ runs of 16 and 7 when the 16-page frame ends. The test takes the end of each fra
 the copy release at the core's port and counts the idle cycles at the check node array
 from the cycle at which the free total covers the waiting frame to its first layer,
 while fewer than two earlier frames issue layers. It measures 12 cycles (limit 64), and
-code_switch_fragment_inline, the same case at the Inline top with six iterations of the
-GF(256) frame, measures 11. With contiguous page runs, before the page table, the two
+code_switch_fragment_inline (make measure), the same case at the Inline top with six
+iterations of the GF(256) frame, measures 11. With contiguous page runs, before the page table, the two
 tests measured 2,821 and 2,975 cycles and code_switch_random_offload 1,887.

@@ -60,8 +60,8 @@ test compares each result with the model bit for bit (Section 3).
    * - GF(64) and GF(256) codes with N.m up to 4,096 bits, loaded at run time
      - Interface Specification, Sections 2.1 and 2.2
      - e2e_small64, e2e_gf256, e2e_large_frames (GF(64), N = 682, n_m = 32, column
-       weight 4) and core_largest_frame_offload (2,728 edges). code_switch_random adds a
-       second GF(256) polynomial
+       weight 4) and core_largest_frame_offload (2,728 edges). code_switch_random_offload
+       adds a second GF(256) polynomial
      - passes
    * - Header ranges and edge-table rules (column weight 1 to 4, row weight 2 to 12, up to
        eight rows per layer, 2,728 edges)
@@ -290,8 +290,9 @@ The four targets of the statement of work are given below with their limits.
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles
      - dec_core_code_switch, dec_core_code_switch_long, code_switch_behind_gf256_offload,
-       code_switch_behind_gf256_inline, code_switch_random_inline,
-       code_switch_random_offload, dec_core_fragment, code_switch_fragment_inline
+       code_switch_behind_gf256_inline, code_switch_random_offload and dec_core_fragment
+       in make test, code_switch_random_inline and code_switch_fragment_inline in make
+       measure
      - At most 38 cycles in the core and 12 behind free pages split into short runs;
        0 at every change at the tops
      - passes. The top-level tests count idle cycles only while no frame issues layers,
@@ -420,7 +421,8 @@ README, Measured Results.
      - 24 caught, 6 proved equivalent, none waived
      - passes
    * - CI within half an hour
-     - 3,653 s on a shared machine
+     - Estimated at about 46 minutes on 8 cores and 168 minutes on 2 after the long
+       measurements moved to make measure (README, Testing); not yet measured
      - listed miss
    * - make synth of the full design at 480 MHz
      - Both tops synthesized block by block and timed linked in OpenSTA with positive

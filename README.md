@@ -88,6 +88,20 @@ the build has them, with results compared bit for bit with the C++ reference mod
 | dv/formal/ | SymbiYosys proofs and the equivalence proofs of mutants (eqy and miters) |
 | syn/ | ASAP7 implementation scripts |
 
+The scripts (Python, shell, Tcl and make files) hold the lines below.
+
+| Folder | Scripts | Lines |
+| --- | --- | --- |
+| .ci/ | run | 109 |
+| dv/formal/mutants/ | prove.py | 135 |
+| dv/netlist/ | netlist.py | 856 |
+| dv/scripts/ | accuracy.py, bp_ref.py, check_codes.py, check_regs_header.py, elab.ys, formal.sh, h_check.py, lint.sh, model_vs_galois.py, mutants.py, run_coverage.py, run_model_selftest.py, run_tests.py, spb_code.py | 2,849 |
+| dv/tests/cases/ | gen_codes.py, gen_squash_code.py | 882 |
+| rtl/ | spb_fb_sched_rom.py | 158 |
+| syn/ | config.mk, flow.sh, hier.py, hier_model.tcl, hier_sta.tcl, report.tcl | 1,256 |
+| top folder | Makefile | 263 |
+| all | | 6,508 |
+
 ## Testing
 
 The test command is
@@ -112,7 +126,9 @@ a read, as in the platform's own model: the RAM wrapper and DMA testbenches (tbm
 top-level tests of both builds (topm). They show that no unit depends on a RAM holding its
 read data, which the register arrays of the RTL models do. These models carry no
 coverage. Tests start as soon as their model is built, longest first by the seconds in
-dv/tests/test_seconds.txt.
+dv/tests/test_seconds.txt. The models are built in the order of their tests' total
+seconds, so the two tops go first. Half the cores (at least two) build at once, and the
+tops compile with up to four jobs each, fewer on a machine of fewer cores.
 
 The tops and the decoder-core testbench are built with Verilator's hierarchical
 verilation: the units listed in dv/harness/hier.vlt (FB unit, VN unit, operand gather,
@@ -128,22 +144,71 @@ over GF(2^m) with galois (dv/scripts/h_check.py) as the last step of the test. A
 returns only its information bits, so the check takes the model's codeword after the
 design's output has matched the model bit for bit.
 
-CI runs `.ci/run`, which installs galois and runs the targets below in this order.
+CI runs `.ci/run`, which installs galois and runs the targets below in this order. make
+formal, the mutant run (on half the cores) and prove.py run side by side at the end,
+each into its own log in the build folder.
 
 | Target | What it does |
 | --- | --- |
-| make lint | Verilator -Wall and slang on both builds, waivers in rtl/lint/verilator.vlt and dv/scripts/lint.sh with reasons; Verible layout of every RTL and checker file (options in dv/scripts/verible_format.flags, `make format` applies them); the schedule ROM against its generator; the register header against the Interface Specification (dv/scripts/check_regs_header.py) |
-| make elab | Yosys read_slang on both builds; fails on a latch, loop, undriven or multiply driven net, or an initial value |
+| make lint | Verilator -Wall and slang on both builds side by side, waivers in rtl/lint/verilator.vlt and dv/scripts/lint.sh with reasons; Verible layout of every RTL and checker file (options in dv/scripts/verible_format.flags, `make format` applies them); the schedule ROM against its generator; the register offsets, fields and interrupt bits of sw/spb_regs.h against the register tables of the Interface Specification, Section 3 (dv/scripts/check_regs_header.py) |
+| make elab | Yosys read_slang on both builds side by side; fails on a latch, loop, undriven or multiply driven net, or an initial value |
 | make test | Unit and top-level tests |
 | make coverage | Merges the data of make test with verilator_coverage; fails under 90% of line or branch points or on a cover point of dv/coverage/cover_points.txt not hit |
 | make formal | SymbiYosys proofs (see Measured Results) |
-| mutants.py check, run | Deliberate one-line RTL test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test; the run fails on a row whose line moved, that does not build or whose test times out on the wall clock |
+| mutants.py check, run | Deliberate one-line RTL test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test on a model of its own built without coverage; the run fails on a row whose line moved, that does not build or whose test times out on the wall clock |
 | prove.py | Equivalence proofs of the equivalent mutants |
+| make measure | Long measurements without a target (dv/tests/measurelist.txt, outside CI) |
 | make soak | Reconfiguration soak of 10,000 frames on both builds (outside CI) |
 | make accuracy | Fixed-point model against floating-point BP, 5,000 frames per point (outside CI) |
 | make synth, make pnr | ASAP7 flow: both tops synthesized block by block and timed linked in OpenSTA, or one unit; layout of the units of syn/units.txt, or one unit (see Implementation, outside CI) |
 | make netlist, make xcheck | Gate-level simulation of synthesized units in Icarus with the ASAP7 cell and RAM macro models: a netlist against its RTL on random stimulus, and every unit of dv/netlist/units.txt started from X with its control outputs known after reset (outside CI, needs the OpenROAD flow) |
 | make netlist_top | One top-level test of the harness on a top built in Verilator from the block netlists of make synth, with cell models written from the ASAP7 Liberty views into the build folder, without checkers or coverage (outside CI) |
+
+The tests below were moved from make test to `make measure`, because they measure a
+figure without a target or repeat a target at length. Every target and feature they
+touch keeps a shorter check in make test, named in the last column.
+
+| Test | Reason for the move | Check kept in make test |
+| --- | --- | --- |
+| throughput_random_offload, throughput_random_inline | Figure without a target (random-structure code, about 1,250 s each) | throughput_testcode_offload, throughput_testcode_inline |
+| code_switch_random_inline | The waits beside a frame issuing alone have no target (500 to 1,200 s) | code_switch_random_offload, code_switch_behind_gf256_inline; dec_core_code_switch and dec_core_code_switch_long for both orders of GF(64) and GF(256) |
+| code_switch_fragment_inline | Repeats the split free pages case of the decoder core at the Inline top (about 500 s) | dec_core_fragment |
+| offload_slow_memory | Repeats the test-code throughput target over 32 jobs at a 200-cycle memory latency (about 220 to 500 s) | throughput_testcode_offload (20 frames at the same latency) |
+
+code_switch_random_offload stays in make test at full length, because it is the only
+top-level test in make test with changes from GF(64) to GF(256), a second GF(256)
+polynomial and n_m of 20 and 24. At the Inline top, make test changes from GF(256) to
+GF(64) only (code_switch_behind_gf256_inline); the decoder core sees both orders.
+e2e_large_frames_offload and e2e_large_frames_inline stay in make test at full length.
+With the moves above, the Inline one is the only top-level test of the Inline build that
+decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
+
+The step times of `.ci/run` below are estimates and still need a measured run on a clean
+clone. The test step was estimated by replaying make test's scheduling (build slots,
+workers and the longest-first order of dv/scripts/run_tests.py) over the seconds of
+dv/tests/test_seconds.txt, with the cores shared evenly between running jobs. A top
+model took 877 s of CPU time to build (spb_offload with coverage, measured with
+`time`), and a unit testbench was taken at 250 s on average (fb_unit at 1,000 s, from its
+687 s build with two jobs on a loaded machine), the value
+at which the same replay of the test list before the moves gives the 2,552 s of the
+last clean run on 8 cores (the replay gives 2,532 s). The other steps are scaled from
+that run (lint 131 s, elab 399 s, formal 326 s, mutants 371 s, mutant proofs 315 s) and
+from the CPU time of make lint on this tree (162 s). Package installation is left out,
+and so are tests added to the test list after these figures.
+
+| Step | 8 cores, 8 test workers (estimate) | 2 cores, 2 test workers (estimate) |
+| --- | --- | --- |
+| lint | 70 s | 90 s |
+| elab | 200 s | 220 s |
+| test | 2,050 s | 8,050 s |
+| coverage | 7 s | 7 s |
+| formal, mutants and mutant proofs side by side | 460 s | 1,700 s |
+| total | 2,790 s (46 min) | 10,070 s (168 min) |
+
+Neither aim of the requirements and CI is met by these estimates (half an hour on 8
+cores, 100 minutes on 2). The test step is bound by CPU time: the four top models (two
+with coverage, two on the RAM macro models) take about 3,500 s of CPU time to build, the
+unit testbenches about 5,800 s, and the tests about 6,300 s.
 
 ## Measured Results
 
@@ -155,13 +220,13 @@ named.
 | --- | --- | --- |
 | Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,340.6 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
 | Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,341.4 cycles per codeword | make test (throughput_testcode_inline) |
-| Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
+| Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword | make measure (throughput_random_offload, throughput_random_inline), measured when they ran in make test |
 | Throughput, test code, decoder core alone | 3,030.6 cycles per codeword | make test (dec_core_throughput) |
 | Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.1 cycles on average, 152 at most, issue to last result | make test (dec_core_layer_latency) |
 | Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 38 cycles; 17 behind a long GF(256) frame | make test (dec_core_code_switch, dec_core_code_switch_long) |
-| Check node array idle at a code change at the tops, counted while no frame issues layers (target at most 64) | 0 at every change: behind a long GF(256) frame on both builds, at the 13 changes of each random sequence, and at the 3 changes of the fragmented-pages case | make test (code_switch_*) |
-| Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 11 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment, code_switch_fragment_inline) |
-| Waits beside a frame issuing alone in the random code-change sequences (no target; a job that fits beside the one frame issuing waits with a slot empty, for pages, staging or its input) | Offload: 12 jobs, 308 cycles, 229 idle at the array, at most 51 on one job; Inline: 10 jobs, 11,871 cycles, 9,824 idle, at most 2,098 on one job | make test (code_switch_random_offload, code_switch_random_inline) |
+| Check node array idle at a code change at the tops, counted while no frame issues layers (target at most 64) | 0 at every change: behind a long GF(256) frame on both builds, at the 13 changes of each random sequence, and at the 3 changes of the fragmented-pages case | make test (code_switch_behind_gf256_*, code_switch_random_offload); make measure (code_switch_random_inline, code_switch_fragment_inline), measured when they ran in make test |
+| Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 11 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment); make measure (code_switch_fragment_inline) |
+| Waits beside a frame issuing alone in the random code-change sequences (no target; a job that fits beside the one frame issuing waits with a slot empty, for pages, staging or its input) | Offload: 12 jobs, 308 cycles, 229 idle at the array, at most 51 on one job; Inline: 10 jobs, 11,871 cycles, 9,824 idle, at most 2,098 on one job | make test (code_switch_random_offload); make measure (code_switch_random_inline), measured when it ran in make test |
 | Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,638 cycles to stage; the array idles 3,299 cycles between them | make test (dec_core_large_pair_wait) |
 | Edge-table stall, irregular weight-4 profile (design review R9) | 91 stalled requests of 35,168 with both frames on one copy, none on two copies | make test (dec_core_r9_one_copy, dec_core_r9_two_copies) |
 | DMA reads in flight at the Offload top (requirement eight) | 8 at a 400-cycle memory latency | make test (dma_reads_in_flight_offload) |
@@ -173,7 +238,7 @@ named.
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
 | Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record written within 36 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
-| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1), none waived | .ci/run (mutants.py run, prove.py) |
+| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M033 to M035, drawn for M007, M008 and M015, were run alone (mutants.py run --ids) | .ci/run (mutants.py run, prove.py) |
 | Line and branch coverage of rtl/ | 99.5% of line points (1,454 of 1,461) and 98.9% of branch points (2,072 of 2,094) after the listed exclusions; 151 of 152 cover points hit, the full VN order queue listed as a known miss | make coverage |
 | CI steps, clean clone, 8 cores shared with a full-top synthesis, two 5,000-frame soaks and small layouts | lint 113 s, elab 371 s, test 2,030 s, coverage 4 s, formal 246 s, mutants 277 s, mutant proofs 229 s; 3,275 s in all | .ci/run |
 
@@ -353,7 +418,7 @@ with their failure messages and do not fail `make test`.
 
 | Item | Reason |
 | --- | --- |
-| Jobs wait beside a frame issuing alone | The code-change tests count idle cycles at the check node array only while no frame issues layers. A job that fits beside the one frame still issuing can wait with a decoding slot empty, for pages, staging or its input, which the tests print without a limit: 308 cycles (229 idle) over 12 jobs of code_switch_random_offload and 11,871 cycles (9,824 idle, 2,098 on one job) over 10 jobs of code_switch_random_inline. The tests do not tell the three causes apart. |
+| Jobs wait beside a frame issuing alone | The code-change tests count idle cycles at the check node array only while no frame issues layers. A job that fits beside the one frame still issuing can wait with a decoding slot empty, for pages, staging or its input, which the tests print without a limit: 308 cycles (229 idle) over 12 jobs of code_switch_random_offload and 11,871 cycles (9,824 idle, 2,098 on one job) over 10 jobs of code_switch_random_inline (make measure). The tests do not tell the three causes apart. |
 | Frame pairs above 32 pages cannot overlap | Design review R14; the second frame stages when the first finishes decoding (dec_core_large_pair_wait, 32,638 cycles to stage). |
 | spb_layer_sched has 23 ps of margin at its own ports | The worst path of the unit alone runs port to port from the frame input through the frame select and channel-base add of spb_former_write to the former's write address (register to register +843 ps). It does not exist in the linked tops. A register on that port would remove it. |
 | C2V write queue | Each lane's C2V write passes a two-entry queue in spb_c2v_write, which removed the port-to-port path of spb_layer_sched and costs about 18,700 cells (spb_c2v_write 27,540, was 8,825) and one cycle of write latency. The test-code throughput went from 3,301 to 3,341 cycles per codeword with the page table and the queue; the share of each was not measured. |
@@ -376,8 +441,9 @@ with their failure messages and do not fail `make test`.
 | Netlist simulation of the tops | make netlist_top ran one short test (e2e_small64_inline) on the Inline netlists of the RTL before the page table; the Offload netlist top was not built. It runs without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it, and whether the block libraries start from the harness's random state was not checked. The glue was not started from X in Icarus, which would need the whole top (about 40 GB); every block was, as a unit. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted; the comparison needs stimulus that follows the protocol. The control-output lists of dv/netlist/units.txt are written by hand. |
 | Read data of the RAM wrappers is not held with macros (ram_macros_hold) | The wrappers promise read data only in the cycle after the read (Microarchitecture, Section 4); the register arrays hold it, the macro models do not. The top-level tests on the macro models pass. |
 | VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
+| Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
 | Formal bounds at small settings | The completion-queue progress bound is proved with write responses at most one cycle late (simulation checks the stall-based form at any latency); the sorter saturation proof runs at GF(64) with n_m = 8. |
-| CI over its half-hour aim | The last run took 3,275 s (55 min) on a machine shared with a full-top synthesis, two soaks and layouts. make test dominates (2,030 s): the two top builds take about 7 minutes each, and the two random-structure throughput tests and the random code-change tests follow them on the critical path. |
+| CI over its aims | By the estimates of the Testing section, `.ci/run` takes about 46 minutes on 8 cores and 168 minutes on 2, against half an hour and 100 minutes, and CI is cut at 120 minutes. make test is bound by CPU time. Not done yet: taking the six tests on the RAM macro models and their two top builds out of make test would save about 250 s on 8 cores and 1,000 s on 2 (replay); a compile cache such as ccache (Verilator's OBJCACHE) would let every mutant build compile only the files its line changes, because Verilator rewrites all generated files and make compiles them all again (fb_unit: 1 of 48 files changed for M034); the fb_unit testbench takes about 690 s to build for 244 s of tests. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
 | Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers and the environment of the two completion-queue proofs. |
