@@ -306,7 +306,7 @@ def retire(options):
         elif outcomes.get(ident) == "build":
             reason = "does not build"
         else:
-            raise SystemExit(f"{ident}: its line is still there and it built in the last run, so it stays")
+            raise SystemExit(f"{ident}: its line is still there and no run found it failing to build, so it stays")
         print(f"{ident} {row.file}:{row.line} leaves the table: {reason}")
         leaving[ident] = f"# {ident} {row.file}:{row.line} left the table: {reason}\n"
 
