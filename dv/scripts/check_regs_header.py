@@ -13,8 +13,11 @@ HEADER = {name: int(value, 0) for name, value in re.findall(
     r"^#define\s+(SPB_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\b", (ROOT / "sw/spb_regs.h").read_text(), re.M)}
 
 
+HEADING = r"^\d+(?:\.\d+)*\.? [^\n]*\n[-=]+\n"
+
+
 def section(number):
-    match = re.search(rf"^{re.escape(number)} [^\n]*\n-+\n(.*?)(?=^\d+(?:\.\d+)*\.? [^\n]*\n[-=]+\n)", SPEC, re.M | re.S)
+    match = re.search(rf"^{re.escape(number)} [^\n]*\n-+\n(.*?)(?={HEADING})", SPEC, re.M | re.S)
     return match[1] if match else ""
 
 
