@@ -179,8 +179,8 @@ code_switch_random_offload stays in make test at full length, because it is the 
 top-level test in make test with changes from GF(64) to GF(256), a second GF(256)
 polynomial and n_m of 20 and 24. At the Inline top, make test changes from GF(256) to
 GF(64) only (code_switch_behind_gf256_inline) and runs neither the second polynomial nor
-n_m of 20 or 24. The GF table testbench builds the tables of every primitive polynomial
-(gf_tables_all), and the engine testbenches run mixed n_m (vn_engine_mixed and others).
+n_m of 20 or 24. The GF table testbench builds the tables of four polynomials per field,
+0x12B among them (gf_tables_all), and the engine testbenches run mixed n_m (vn_engine_mixed).
 e2e_large_frames_offload and e2e_large_frames_inline stay in make test at full length.
 With the moves above, the Inline one is the only top-level test of the Inline build that
 decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
