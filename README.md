@@ -95,12 +95,12 @@ The scripts (Python, shell, Tcl and make files) hold the lines below.
 | .ci/ | run | 109 |
 | dv/formal/mutants/ | prove.py | 135 |
 | dv/netlist/ | netlist.py | 856 |
-| dv/scripts/ | accuracy.py, bp_ref.py, check_codes.py, check_regs_header.py, elab.ys, formal.sh, h_check.py, lint.sh, model_vs_galois.py, mutants.py, run_coverage.py, run_model_selftest.py, run_tests.py, spb_code.py | 2,849 |
+| dv/scripts/ | accuracy.py, bp_ref.py, check_codes.py, check_regs_header.py, elab.ys, formal.sh, h_check.py, lint.sh, model_vs_galois.py, mutants.py, run_coverage.py, run_model_selftest.py, run_tests.py, spb_code.py | 2,852 |
 | dv/tests/cases/ | gen_codes.py, gen_squash_code.py | 882 |
 | rtl/ | spb_fb_sched_rom.py | 158 |
 | syn/ | config.mk, flow.sh, hier.py, hier_model.tcl, hier_sta.tcl, report.tcl | 1,256 |
 | top folder | Makefile | 263 |
-| all | | 6,508 |
+| all | | 6,511 |
 
 ## Testing
 
