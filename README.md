@@ -242,7 +242,7 @@ named.
 | Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record written within 36 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
 | Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M033 to M035, drawn for M007, M008 and M015, were run alone (mutants.py run --ids) | .ci/run (mutants.py run, prove.py) |
 | Line and branch coverage of rtl/ | 99.5% of line points (1,454 of 1,461) and 98.9% of branch points (2,072 of 2,094) after the listed exclusions; 151 of 152 cover points hit, the full VN order queue listed as a known miss | make coverage |
-| CI steps, clean clone, 8 cores shared with a full-top synthesis, two 5,000-frame soaks and small layouts | lint 113 s, elab 371 s, test 2,030 s, coverage 4 s, formal 246 s, mutants 277 s, mutant proofs 229 s; 3,275 s in all | .ci/run |
+| CI steps, clean clone, 8 cores, before the moves to make measure | lint 131 s, elab 399 s, test 2,552 s (229 passed, 1 known), coverage 7 s, formal 326 s, mutants 371 s, mutant proofs 315 s; 4,120 s in all. The estimates after the moves are in the Testing section (not measured) | .ci/run |
 
 Both tops were synthesized block by block and timed linked in OpenSTA by `make synth`,
 before placement, at the ASAP7 slow corner and 480 MHz (period 2,083 ps), with the
