@@ -15,7 +15,8 @@ constexpr uint64_t kPageBytes = 4096;
 constexpr int kAxiSize16 = 4;
 constexpr int kAxiBurstIncr = 1;
 constexpr int kAxiCache = 0x3;
-constexpr int kMaxOutstanding = 8;
+// Twice the design's own limit, so a read or write beyond it can be seen
+constexpr int kMaxOutstanding = 16;
 
 }  // namespace
 

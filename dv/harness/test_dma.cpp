@@ -22,6 +22,7 @@ namespace {
 constexpr int kSlot = 0;
 constexpr uint64_t kWaitLimit = 400000;
 constexpr int kReadsInFlight = 8;                 // requirement of the DMA
+constexpr int kWritesInFlight = 8;                // limit of the DMA
 constexpr double kCyclesPerCodeword = 3600.0;     // back-to-back target, test code
 
 // -----------------------------------------------------------------------------
@@ -57,10 +58,12 @@ bool in_ring(const Ring& g, uint64_t addr) {
   return addr >= g.cq_base && addr < g.cq_base + uint64_t(SPB_CPL_BYTES) * g.cq_size();
 }
 
-// Read bursts between AR and their last beat
+// Read bursts between AR and their last beat, write bursts between AW and B
 struct ReadCount {
   uint64_t finished = 0;
   int most = 0;
+  uint64_t writes_finished = 0;
+  int most_writes = 0;
 };
 
 void count_reads(Bench& bench, ReadCount& count) {
@@ -70,9 +73,16 @@ void count_reads(Bench& bench, ReadCount& count) {
     ++count.finished;
     if (prior) prior(addr, beats, resp);
   };
+  auto prior_write = mem.on_write_done;
+  mem.on_write_done = [&count, prior_write](uint64_t addr, int beats, int resp) {
+    ++count.writes_finished;
+    if (prior_write) prior_write(addr, beats, resp);
+  };
   bench.add_monitor([&bench, &count] {
     const int open = int(bench.mem().read_bursts - count.finished);
     count.most = std::max(count.most, open);
+    const int writes = int(bench.mem().write_bursts - count.writes_finished);
+    count.most_writes = std::max(count.most_writes, writes);
   });
 }
 
@@ -83,7 +93,8 @@ void count_reads(Bench& bench, ReadCount& count) {
 // -----------------------------------------------------------------------------
 // Every GF(256) N = 512 frame reads up to 4,096 LLR bytes, 16 bursts, so with
 // 400 cycles of read latency only the read limit of the DMA bounds the bursts
-// in flight.
+// in flight. The memory takes up to 16 of each, so a ninth read or write is
+// accepted and counted.
 SPB_TEST(dma_reads_in_flight, 3000000) {
   Env env(bench);
   bench.reset(4);
@@ -101,11 +112,15 @@ SPB_TEST(dma_reads_in_flight, 3000000) {
   for (int i = 0; i < jobs; ++i) clean_job(env, prof, i, 0x5000 + i);
   env.drain(kWaitLimit, "jobs with 400 cycles of read latency");
   env.check_counters();
-  std::printf("%d jobs, %llu read bursts, %d reads in flight at most, %llu cycles\n", jobs,
-              (unsigned long long)bench.mem().read_bursts, reads.most,
+  std::printf("%d jobs, %llu read bursts, %d reads and %d writes in flight at most, %llu cycles\n", jobs,
+              (unsigned long long)bench.mem().read_bursts, reads.most, reads.most_writes,
               (unsigned long long)(bench.cycle() - start));
-  if (reads.most != kReadsInFlight)
+  if (reads.most > kReadsInFlight)
+    fail("%d reads in flight, at most %d allowed", reads.most, kReadsInFlight);
+  if (reads.most < kReadsInFlight)
     fail("at most %d reads in flight with 400 cycles of latency, %d required", reads.most, kReadsInFlight);
+  if (reads.most_writes > kWritesInFlight)
+    fail("%d writes in flight, at most %d allowed", reads.most_writes, kWritesInFlight);
 }
 
 // -----------------------------------------------------------------------------
