@@ -174,7 +174,10 @@ void AxiMem::drive() {
   }
 
   // Write response
-  if (!b_valid_ && !responses_.empty() && !hold_writes_ && responses_.front().ready_at <= now &&
+  const bool write_gated =
+      !responses_.empty() && write_gate &&
+      write_gate(responses_.front().addr, responses_.front().addr + uint64_t(responses_.front().beats) * kAxiBeatBytes);
+  if (!b_valid_ && !responses_.empty() && !hold_writes_ && !write_gated && responses_.front().ready_at <= now &&
       !bench_.chance(traffic.valid_gap))
     b_valid_ = true;
   t.axi_bvalid = b_valid_;

@@ -66,6 +66,8 @@ class AxiMem : public Agent {
   void hold_writes(bool hold) { hold_writes_ = hold; }
   // Read data of a burst on [lo, hi) waits while the gate returns true
   std::function<bool(uint64_t lo, uint64_t hi)> read_gate;
+  // So does the write response of a burst on [lo, hi), and every later one
+  std::function<bool(uint64_t lo, uint64_t hi)> write_gate;
 
   // Write bursts accepted on AW whose response has not been handshaken
   bool writes_pending(uint64_t lo, uint64_t hi) const;

@@ -1,0 +1,179 @@
+// =============================================================================
+// test_jobpath2.cpp : HARQ tags under held writes, aborts in write-back
+// =============================================================================
+#if defined(SPB_BUILD_OFFLOAD)
+
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "apb_driver.h"
+#include "axi_mem.h"
+#include "env.h"
+#include "regmap.h"
+#include "tests.h"
+
+using namespace tb;
+
+namespace {
+
+constexpr int kRing = 0;
+constexpr uint64_t kWaitLimit = 400000;
+constexpr uint64_t kHarqBytes = 4096;
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+void service(Env& env) {
+  for (int r = 0; r < kRings; ++r) {
+    Ring& g = env.ring[r];
+    if (g.enabled && g.consume && g.cq_head != g.cq_next) {
+      env.apb.wr(reg::ring(r, SPB_RING_CQ_HEAD), g.cq_next);
+      g.cq_head = g.cq_next;
+    }
+  }
+}
+
+void wait_for(Env& env, const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  const uint64_t start = env.bench.cycle();
+  while (!done()) {
+    if (env.bench.cycle() - start > limit)
+      fail("%s: not seen within %llu cycles", what.c_str(), (unsigned long long)limit);
+    service(env);
+    env.bench.step();
+  }
+}
+
+bool completed(Env& env, int tag) {
+  for (const auto& d : env.sb.done_log)
+    if (d.queue == kRing && d.tag == tag) return true;
+  return false;
+}
+
+Expected& outstanding(Env& env, int tag) {
+  Expected* e = env.sb.find(kRing, tag);
+  if (!e) fail("harness: job tag 0x%04x is not outstanding", tag);
+  return *e;
+}
+
+spb::Job clean_job(Bench& bench, const spb::Profile& prof, int slot, int rv, int harq, bool new_data, int tag) {
+  const spb::Derived der = spb::validate(prof);
+  const auto info = random_bits(bench.rng(), spb::info_bit_count(prof));
+  return decode_job(prof, slot, rv, harq, new_data, tag, clean_llr(prof, der, rv, info, 40));
+}
+
+// Write responses of bursts on one buffer held on request
+struct WriteHold {
+  bool on = false;
+  uint64_t lo = 0;
+  uint64_t hi = 0;
+  bool held = false;   // a response was held
+};
+
+void install(Bench& bench, WriteHold& hold) {
+  bench.mem().write_gate = [&hold](uint64_t lo, uint64_t hi) {
+    const bool gated = hold.on && lo < hold.hi && hi > hold.lo;
+    hold.held = hold.held || gated;
+    return gated;
+  };
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// HARQ tag wraps while the write-back response is held
+// -----------------------------------------------------------------------------
+// A job on slot 0 at generation 5 converges in one iteration and gives its
+// copy back at the end of decoding, while the memory holds the response of
+// its HARQ write-back. Software then commits the slot 256 times, so the slot
+// is back at generation 5 under a later commit. The buffer was written under
+// the earlier commit, so a retransmission after the release must combine with
+// an erased buffer (Interface Specification, Section 5.3). A process written
+// after the commits still combines.
+SPB_TEST(harq_tag_commits, 4000000) {
+  Env env(bench);
+  bench.reset(bench.range(2, 10));
+  const int slot = 0;
+  const int proc = 3;
+  const int fresh_proc = 9;
+  const int start_gen = 5;
+  const spb::Profile& prof = case_profile("small64");
+  WriteHold hold;
+  install(bench, hold);
+
+  // Both copies good, the slot at generation 5
+  env.load(slot, prof);
+  env.write_profile(slot, prof);
+  const int cause = env.validate(slot);
+  if (cause != spb::PROF_OK) fail("slot %d: validation of the second copy reports cause %d", slot, cause);
+  while (env.slot[slot].gen() != start_gen) env.commit(slot);
+  env.clear_w1c();
+  env.enable();
+  env.setup_ring(kRing, 4, 4, 0);
+
+  // Job with its HARQ write responses held. RV 3 punctures nothing, so a
+  // clean frame converges in the first iteration.
+  const int tag = 0x3500;
+  hold.on = true;
+  env.send(clean_job(bench, prof, slot, 3, proc, true, tag), kRing);
+  const Expected& e = outstanding(env, tag);
+  if (e.cpl.status != spb::ST_CONVERGED || e.cpl.iters != 1)
+    fail("harness: the model gives %s after %d iterations, convergence in one expected",
+         spb::status_name(e.cpl.status), e.cpl.iters);
+  if (e.cpl.gen != start_gen) fail("harness: job accepted at generation %d, %d expected", e.cpl.gen, start_gen);
+  const int copy = e.copy;
+  hold.lo = e.harq_addr;
+  hold.hi = e.harq_addr + kHarqBytes;
+
+  // The copy comes back at the end of decoding
+  const uint64_t sent = bench.cycle();
+  wait_for(env,
+           [&] { return hold.held && (env.apb.rd(reg::slot(slot, SPB_SLOT_REFCNT)) & 0xFFFFu) == 0; },
+           kWaitLimit, "copy reference returned with the HARQ write response held");
+  if (completed(env, tag)) fail("job tag 0x%04x completed while its HARQ write response was held", tag);
+  std::printf("copy reference back %llu cycles after submission, HARQ write response held\n",
+              (unsigned long long)(bench.cycle() - sent));
+
+  // The model gives the reference back now, not at the completion
+  env.slot[slot].release(copy);
+  if (env.slot[slot].take_shadow_free()) {
+    env.shadow_free_expect |= 1u << slot;
+    env.irq_expect |= 1u << SPB_IRQ_SHADOW_FREE;
+  }
+  auto prior = env.sb.on_complete;
+  env.sb.on_complete = [&env, prior, tag](const Expected& done) {
+    if (done.queue == kRing && done.job.tag == tag) {
+      env.irq_expect |= 1u << SPB_IRQ_COMPLETION;
+      return;
+    }
+    if (prior) prior(done);
+  };
+
+  // 256 commits back to the job's generation
+  const uint64_t commits_start = bench.cycle();
+  for (int i = 0; i < 256; ++i) env.commit(slot);
+  if (int(env.slot[slot].gen()) != start_gen)
+    fail("harness: generation %d after 256 commits, %d expected", env.slot[slot].gen(), start_gen);
+  env.check_slot(slot, "256 commits");
+  if (completed(env, tag)) fail("job tag 0x%04x completed while its HARQ write response was held", tag);
+  std::printf("256 commits in %llu cycles with the response held\n",
+              (unsigned long long)(bench.cycle() - commits_start));
+
+  // Release, then a fresh process and the two retransmissions
+  hold.on = false;
+  wait_for(env, [&] { return completed(env, tag); }, kWaitLimit, "completion after the write response is released");
+  env.send(clean_job(bench, prof, slot, 3, fresh_proc, true, tag + 1), kRing);
+  env.drain(env.job_limit, "fresh transmission");
+  env.send(clean_job(bench, prof, slot, 2, proc, false, tag + 2), kRing);
+  if (!outstanding(env, tag + 2).cpl.harq_erased)
+    fail("harness: the retransmission under the wrapped tag combines with a valid buffer in the model");
+  env.send(clean_job(bench, prof, slot, 1, fresh_proc, false, tag + 3), kRing);
+  if (outstanding(env, tag + 3).cpl.harq_erased)
+    fail("harness: the retransmission on the fresh process sees an erased buffer in the model");
+  env.drain(env.job_limit, "retransmissions");
+  env.check_counters();
+  std::printf("4 jobs, harq_erased %d (1 expected)\n", env.sb.harq_erased);
+}
+
+#endif
