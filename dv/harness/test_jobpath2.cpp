@@ -21,6 +21,7 @@ namespace {
 constexpr int kRing = 0;
 constexpr uint64_t kWaitLimit = 400000;
 constexpr uint64_t kHarqBytes = 4096;
+constexpr uint64_t kOutBytes = 512;
 
 // -----------------------------------------------------------------------------
 // Helpers
@@ -174,6 +175,89 @@ SPB_TEST(harq_tag_commits, 4000000) {
   env.drain(env.job_limit, "retransmissions");
   env.check_counters();
   std::printf("4 jobs, harq_erased %d (1 expected)\n", env.sb.harq_erased);
+}
+
+// -----------------------------------------------------------------------------
+// Abort while the output writes wait for their responses
+// -----------------------------------------------------------------------------
+// The record of a job is written only after its data writes have their
+// responses, so its status is not yet fixed and an abort in that window
+// completes it as ABORTED with cause SW_ABORT and no iterations. The HARQ
+// write-back is done and the lock gone by then, so the process keeps the
+// job's combined buffer and a retransmission combines with it (Interface
+// Specification, Sections 4.2 and 5.4). Each round aborts at another point
+// of the window.
+SPB_TEST(abort_wb_data, 3000000) {
+  Env env(bench);
+  bench.reset(bench.range(2, 6));
+  bench.apb().set_max_gap(bench.range(0, 3));
+  const int slot = 0;
+  const spb::Profile& prof = case_profile("small64");
+  env.load(slot, prof);
+  env.clear_w1c();
+  env.enable();
+  env.setup_ring(kRing, 4, 4, 0);
+  auto& mem = bench.mem();
+  mem.traffic.valid_gap = 10;
+  mem.traffic.ready_stall = 10;
+  mem.max_latency = 10;
+  WriteHold hold;
+  install(bench, hold);
+
+  bool output_aw = false;
+  auto env_aw = mem.on_aw;
+  mem.on_aw = [&](uint64_t addr, int beats) {
+    if (hold.on && addr >= hold.lo && addr < hold.hi) output_aw = true;
+    env_aw(addr, beats);
+  };
+
+  const int rounds = 4;
+  for (int round = 0; round < rounds; ++round) {
+    const int proc = 4 + round;
+    const int tag = 0x4100 + 0x10 * round;
+    output_aw = false;
+    hold.held = false;
+    hold.on = true;
+    env.send(clean_job(bench, prof, slot, bench.range(0, 3), proc, true, tag), kRing);
+    const Expected& e = outstanding(env, tag);
+    if (e.cpl.status != spb::ST_CONVERGED) fail("harness: job tag 0x%04x does not converge in the model", tag);
+    hold.lo = e.out_addr;
+    hold.hi = e.out_addr + kOutBytes;
+
+    // Abort at the output AW, a few cycles on, or once the beats are written
+    wait_for(env, [&] { return output_aw; }, kWaitLimit, strf("output write of job tag 0x%04x", tag));
+    static const int delay_lo[rounds] = {0, 1, 20, 100};
+    static const int delay_hi[rounds] = {0, 8, 60, 300};
+    bench.step(bench.range(delay_lo[round], delay_hi[round]));
+    if (completed(env, tag)) fail("job tag 0x%04x completed with its output write response held", tag);
+    env.apb.wr(SPB_ABORT, SPB_ABORT_GO | SPB_SET(SPB_ABORT_RING, kRing) | SPB_SET(SPB_ABORT_TAG, tag));
+    Expected& aborted = outstanding(env, tag);
+    spb::CopyView view;
+    view.gen = aborted.cpl.gen;
+    aborted.cpl = spb::aborted_job(aborted.job, view, spb::CAUSE_SW_ABORT);
+
+    bench.step(bench.range(20, 200));
+    const uint32_t status = env.apb.rd(SPB_STATUS);
+    if (status & SPB_STATUS_IDLE) fail("round %d: STATUS.IDLE set with an output write response owed", round);
+    if (completed(env, tag)) fail("job tag 0x%04x aborted in its output write completed before the response", tag);
+    if (!hold.held) fail("harness: no output write response of job tag 0x%04x was held", tag);
+    hold.on = false;
+    wait_for(env, [&] { return completed(env, tag); }, kWaitLimit,
+             strf("completion of job tag 0x%04x aborted in its output write", tag));
+
+    // The process keeps the aborted job's buffer
+    env.send(clean_job(bench, prof, slot, bench.range(0, 3), proc, false, tag + 1), kRing);
+    if (outstanding(env, tag + 1).cpl.harq_erased)
+      fail("harness: the retransmission after the abort sees an erased buffer in the model");
+    env.drain(env.job_limit, strf("retransmission after round %d", round));
+    std::printf("round %d: job tag 0x%04x aborted with its output write response held\n", round, tag);
+  }
+
+  const uint32_t error_info = env.apb.rd(SPB_ERROR_INFO);
+  if (error_info != 0) fail("ERROR_INFO reads 0x%08x after aborts alone", error_info);
+  env.check_counters();
+  const uint32_t irq = env.apb.rd(SPB_IRQ_STATUS);
+  if (irq >> SPB_IRQ_DATA_ERROR & 1) fail("IRQ_STATUS reads 0x%08x, DATA_ERROR set after aborts alone", irq);
 }
 
 #endif
