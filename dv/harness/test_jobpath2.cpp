@@ -260,4 +260,114 @@ SPB_TEST(abort_wb_data, 3000000) {
   if (irq >> SPB_IRQ_DATA_ERROR & 1) fail("IRQ_STATUS reads 0x%08x, DATA_ERROR set after aborts alone", irq);
 }
 
+// -----------------------------------------------------------------------------
+// STATUS.IDLE around descriptor fetches
+// -----------------------------------------------------------------------------
+// STATUS.IDLE reads 1 only when, one cycle before the read, no job was in
+// flight and no transfer was under way or owed on AXI, a descriptor fetch
+// waiting to be issued included (Interface Specification, Section 3.1). So a
+// read of IDLE = 1 must find no AXI channel busy in the cycle before it, no
+// job accepted and not completed, and no AR or AW after it until software
+// writes a register again. STATUS is read back to back after each doorbell,
+// first with CTRL.ENABLE cleared a few cycles after the doorbell, where the
+// fetch may or may not start, then with acceptance on.
+SPB_TEST(status_idle_fetch, 4000000) {
+  Env env(bench);
+  bench.reset(4);
+  auto& mem = bench.mem();
+  mem.traffic.valid_gap = 0;
+  mem.traffic.ready_stall = 0;
+  mem.max_latency = 4;
+  bench.apb().set_max_gap(0);
+  const int slot = 0;
+  const spb::Profile& prof = case_profile("small64");
+  env.load(slot, prof);
+  env.clear_w1c();
+  env.enable();
+  env.setup_ring(kRing, 4, 4, 0);
+
+  // AXI activity per cycle: a valid address or beat, or a transfer owed
+  uint64_t last_busy = 0;
+  std::vector<uint64_t> ar_cycles;
+  bench.add_monitor([&] {
+    Top& t = bench.top();
+    if (!mem.idle() || t.axi_arvalid || t.axi_awvalid || t.axi_wvalid) last_busy = bench.cycle();
+    if (t.axi_arvalid && t.axi_arready) ar_cycles.push_back(bench.cycle());
+  });
+  // For the failure message, runs on until the next AR from the given cycle
+  auto first_ar_from = [&](uint64_t cycle) {
+    for (int i = 0; i < 100; ++i) {
+      for (uint64_t c : ar_cycles)
+        if (c >= cycle) return strf(", next AR at cycle %llu", (unsigned long long)c);
+      bench.step();
+    }
+    return std::string(", no AR within 100 cycles");
+  };
+
+  const uint64_t window = 300;
+  int idle_reads = 0;
+  auto poll_idle = [&](bool enabled, int round, uint64_t wrote, const char* phase) {
+    const uint64_t start = bench.cycle();
+    uint64_t at = 0;
+    while (!at) {
+      const ApbResult r = env.apb.read(SPB_STATUS);
+      if (r.rdata & SPB_STATUS_IDLE) at = r.done_cycle;
+      if (bench.cycle() - start > kWaitLimit) fail("%s, round %d: STATUS.IDLE not read 1", phase, round);
+    }
+    ++idle_reads;
+    if (last_busy + 1 >= at)
+      fail("%s, round %d: STATUS.IDLE read 1 at cycle %llu (%llu after the last register write), AXI busy at cycle "
+           "%llu%s",
+           phase, round, (unsigned long long)at, (unsigned long long)(at - wrote), (unsigned long long)last_busy,
+           first_ar_from(at - 1).c_str());
+    if (enabled && !env.sb.empty())
+      fail("%s, round %d: STATUS.IDLE read 1 at cycle %llu (%llu after the doorbell) with a job submitted and not "
+           "completed%s",
+           phase, round, (unsigned long long)at, (unsigned long long)(at - wrote), first_ar_from(at - 1).c_str());
+    const uint32_t accepted = env.apb.rd(SPB_ACCEPTED);
+    if (accepted != uint32_t(env.sb.completed()))
+      fail("%s, round %d: STATUS.IDLE read 1 at cycle %llu, ACCEPTED %u with %d jobs completed", phase, round,
+           (unsigned long long)at, accepted, env.sb.completed());
+
+    // Nothing starts on AXI until software writes again
+    while (bench.cycle() < at + window) env.apb.read(SPB_STATUS);
+    if (last_busy + 1 >= at)
+      fail("%s, round %d: STATUS.IDLE read 1 at cycle %llu (%llu after the last register write), then AXI busy at "
+           "cycle %llu with no register write between%s",
+           phase, round, (unsigned long long)at, (unsigned long long)(at - wrote), (unsigned long long)last_busy,
+           first_ar_from(at - 1).c_str());
+  };
+
+  // CTRL.ENABLE cleared 0 to 15 cycles after the doorbell
+  const int rounds = std::stoi(bench.option("rounds", "32"));
+  const std::string phases = bench.option("phases", "both");
+  int held = 0;
+  for (int round = 0; round < rounds && phases != "on"; ++round) {
+    mem.min_latency = bench.range(0, 40);
+    const int completed = env.sb.completed();
+    env.send(clean_job(bench, prof, slot, bench.range(0, 3), round % 16, true, 0x5100 + round), kRing);
+    bench.step(round % 16);
+    env.enable(false);
+    const uint64_t wrote = env.apb.last().done_cycle;
+    poll_idle(false, round, wrote, "CTRL.ENABLE cleared");
+    if (env.sb.completed() == completed) ++held;
+    env.enable(true);
+    env.drain(env.job_limit, "");
+  }
+
+  // Acceptance on: IDLE only after the job's record
+  for (int round = 0; round < rounds && phases != "off"; ++round) {
+    mem.min_latency = bench.range(0, 40);
+    env.send(clean_job(bench, prof, slot, bench.range(0, 3), round % 16, true, 0x5000 + round), kRing);
+    const uint64_t wrote = env.apb.last().done_cycle;
+    bench.step(round % 4);
+    poll_idle(true, round, wrote, "acceptance on");
+    env.drain(env.job_limit, "");
+  }
+
+  env.check_counters();
+  std::printf("%d reads of STATUS.IDLE = 1 checked, %d of %d jobs held by the cleared CTRL.ENABLE\n", idle_reads,
+              held, rounds);
+}
+
 #endif
