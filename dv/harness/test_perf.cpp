@@ -33,15 +33,16 @@ constexpr int kMemoryLatency = 200;
 // -----------------------------------------------------------------------------
 // Offload: fixed memory latency, no gaps or stalls. Inline: bursts at one beat
 // per cycle and no output backpressure.
-void full_rate_traffic(Bench& bench) {
+void full_rate_traffic(Bench& bench, int latency) {
   bench.apb().set_max_gap(0);
 #if defined(SPB_BUILD_OFFLOAD)
   AxiMem& mem = bench.mem();
   mem.traffic.valid_gap = 0;
   mem.traffic.ready_stall = 0;
-  mem.min_latency = kMemoryLatency;
+  mem.min_latency = latency;
   mem.max_latency = 0;
 #else
+  (void)latency;
   bench.source().traffic.valid_gap = 0;
   bench.sink().traffic.ready_stall = 0;
 #endif
@@ -130,9 +131,9 @@ void load_slot(Env& env, int slot, const spb::Profile& prof) {
   env.load(slot, prof);
 }
 
-void start(Env& env) {
+void start(Env& env, int latency = kMemoryLatency) {
   env.bench.reset(4);
-  full_rate_traffic(env.bench);
+  full_rate_traffic(env.bench, latency);
 }
 
 void open_traffic(Env& env) {
@@ -167,20 +168,27 @@ std::vector<Done> run_jobs(Env& env, const std::vector<spb::Job>& jobs) {
 }
 
 // Cycles per codeword, every frame running all its iterations. The first two
-// completions fill the pipeline and are left out.
-void throughput(Bench& bench, const spb::Profile& prof, bool bounded) {
+// completions fill the pipeline and are left out. With combine set, the jobs
+// take eight HARQ processes in turn and every job after the first eight is a
+// retransmission, which reads its process's buffer and writes it back.
+void throughput(Bench& bench, const spb::Profile& prof, bool bounded, int latency = kMemoryLatency,
+                bool combine = false) {
   Env env(bench);
-  start(env);
+  start(env, latency);
   load_slot(env, 0, prof);
   open_traffic(env);
 
   const int frames = std::stoi(bench.option("frames", "22"));
   const int rv = 0;
+  const int processes = combine ? 8 : 16;
   if (frames < 4) fail("harness: --frames %d, at least 4 needed", frames);
   const spb::Derived der = spb::validate(prof);
   std::vector<spb::Job> jobs;
-  for (int i = 0; i < frames; ++i)
-    jobs.push_back(decode_job(prof, 0, rv, i % 16, true, 0x200 + i, full_run_llr(prof, der, rv, bench.rng())));
+  for (int i = 0; i < frames; ++i) {
+    const bool new_data = !combine || i < processes;
+    jobs.push_back(decode_job(prof, 0, rv, i % processes, new_data, 0x200 + i,
+                              full_run_llr(prof, der, rv, bench.rng())));
+  }
 
   const std::vector<Done> done = run_jobs(env, jobs);
   for (size_t i = 0; i < done.size(); ++i)
@@ -189,9 +197,12 @@ void throughput(Bench& bench, const spb::Profile& prof, bool bounded) {
            spb::status_name(done[i].status), done[i].iters, prof.iter_limit);
 
   const double average = double(done.back().cycle - done[1].cycle) / double(frames - 2);
+  const std::string memory = kOffload ? strf(", memory latency %d cycles", latency) : "";
   const std::string figure =
-      strf("%s: %.1f cycles per codeword over %d frames back to back, %d iterations each (%s)", prof.name.c_str(),
-           average, frames - 2, prof.iter_limit, bounded ? "target 3600" : "no bound");
+      strf("%s: %.1f cycles per codeword over %d frames back to back, %d iterations each%s%s (%s)",
+           prof.name.c_str(), average, frames - 2, prof.iter_limit, memory.c_str(),
+           combine ? strf(", %d retransmissions combining", frames - processes).c_str() : "",
+           bounded ? "target 3600" : "no bound");
   std::printf("%s\n", figure.c_str());
   if (bounded && average > kCyclesPerCodeword) fail("%s exceeds the target", figure.c_str());
   bench.set_summary(figure);
@@ -396,6 +407,14 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
 // -----------------------------------------------------------------------------
 // Test code, back to back, every frame to the iteration limit
 SPB_TEST(throughput_testcode, 3000000) { throughput(bench, case_profile("testcode"), true); }
+
+#if defined(SPB_BUILD_OFFLOAD)
+// The same with a slower memory, and with HARQ combining on most jobs
+SPB_TEST(throughput_testcode_lat500, 3000000) { throughput(bench, case_profile("testcode"), true, 500); }
+SPB_TEST(throughput_testcode_harq, 3000000) {
+  throughput(bench, case_profile("testcode"), true, kMemoryLatency, true);
+}
+#endif
 
 // Random structure with the test code's parameters, figure only
 SPB_TEST(throughput_random, 3000000) { throughput(bench, random_structure_code(2601), false); }
