@@ -90,8 +90,11 @@ test compares each result with the model bit for bit (Section 3).
    * - Saturating HARQ combining, on chip (Inline) and in system memory (Offload)
      - Decoding Algorithm, Section 2.1, and Interface Specification, Section 5.3
      - harq_combine, harq_lock_one_process, harq_identity, e2e retransmissions with the
-       Offload HARQ buffers compared byte for byte, corner_harq_saturation
-     - passes
+       Offload HARQ buffers compared byte for byte, corner_harq_saturation. harq_gen_wrap
+       (both tops) reuses a process tag after 256 commits, and harq_tag_commits_offload
+       does so while the memory holds the response of the HARQ write-back
+     - listed miss. harq_tag_commits_offload fails: the retransmission under the reused
+       tag combines with the old buffer
    * - Offload: encoder and decoder, four descriptor rings with priorities, 128-bit AXI4
        manager, completion records
      - Interface Specification, Section 4
@@ -117,9 +120,10 @@ test compares each result with the model bit for bit (Section 3).
    * - Software abort at every stage
      - Interface Specification, Section 5.4
      - abort_top (before decoding, while decoding, in the HARQ write-back, after
-       completion, while the result is under way), harq_abort, harq_late_abort,
-       ring_abort, ring_late_aborts, dec_core_abort
-     - passes
+       completion, while the result is under way), abort_wb_data_offload (while the
+       output writes wait for their responses), harq_abort, harq_late_abort, ring_abort,
+       ring_late_aborts, dec_core_abort
+     - listed miss. abort_wb_data_offload fails: the job completes CONVERGED
    * - About 100 Mbit/s of decoded information at 10 iterations
      - Section 5 below
      - Follows from throughput_testcode (768 information bits per 3,340.6 cycles, 110.4
@@ -202,7 +206,8 @@ The unit requirements of the statement of work are listed below.
    * - DMA: eight reads in flight
      - Microarchitecture, Section 6
      - dma_reads_in_flight (unit) and dma_reads_in_flight_offload (8 at a 400-cycle
-       latency)
+       latency, against a memory model that accepts 16 reads and 16 writes, so the test
+       also fails on a ninth read or write in flight)
      - passes
    * - DMA: LLR buffers at any byte address
      - Interface Specification, Section 4.1
@@ -284,8 +289,11 @@ The four targets of the statement of work are given below with their limits.
      - Status
    * - Test code (GF(64), N = 256, rate 1/2, column weight 2, row weight 4, n_m = 16,
        10 iterations) at most 3,600 cycles per codeword back to back
-     - throughput_testcode_offload (200-cycle memory), throughput_testcode_inline
-     - 3,340.6 and 3,341.4 cycles
+     - throughput_testcode_offload (200-cycle memory), throughput_testcode_inline,
+       throughput_testcode_lat500_offload (500-cycle memory),
+       throughput_testcode_harq_offload (200-cycle memory, with 14 of the 22 jobs
+       retransmissions that combine with their HARQ buffers)
+     - 3,340.6, 3,341.4, 3,332.8 and 3,338.4 cycles
      - passes
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles
@@ -335,10 +343,10 @@ The corner cases of the statement of work and the reset rules are listed below.
      - corner_harq_saturation (both tops)
      - passes
    * - A job is aborted during DMA write-back
-     - abort_top_offload (HARQ write-back with responses held), harq_abort and
-       ring_abort in the unit testbenches. An abort during the output write of an
-       Offload job is tested only after its status is fixed
-     - passes
+     - abort_top_offload (HARQ write-back with responses held), abort_wb_data_offload
+       (output writes with responses held, before the record), harq_abort and
+       ring_abort in the unit testbenches
+     - listed miss. abort_wb_data_offload fails
    * - No port accepts a transfer while in reset
      - reset_first_cycle (both tops)
      - passes
@@ -346,8 +354,11 @@ The corner cases of the statement of work and the reset rules are listed below.
      - reset_traffic, reset_first_access (both tops), pm_reset_mid_validation
      - passes
    * - Block reset without cutting an AXI transfer (CTRL.ENABLE and STATUS.IDLE)
-     - dma_idle_offload
-     - passes
+     - dma_idle_offload, status_idle_fetch_offload (STATUS read in every cycle the APB
+       allows after each doorbell, with CTRL.ENABLE cleared 0 to 15 cycles after it and
+       with acceptance on)
+     - listed miss. status_idle_fetch_offload fails: IDLE reads 1 between a doorbell
+       and the AR of its descriptor fetch
 
 The simultaneous requests of the Interface Specification, Section 8, are covered as
 follows.
