@@ -270,7 +270,8 @@ SPB_TEST(abort_wb_data, 3000000) {
 // job accepted and not completed, and no AR or AW after it until software
 // writes a register again. STATUS is read back to back after each doorbell,
 // first with CTRL.ENABLE cleared a few cycles after the doorbell, where the
-// fetch may or may not start, then with acceptance on.
+// fetch may or may not start, then with it cleared while several descriptors
+// wait, then with acceptance on.
 SPB_TEST(status_idle_fetch, 4000000) {
   Env env(bench);
   bench.reset(4);
@@ -355,6 +356,24 @@ SPB_TEST(status_idle_fetch, 4000000) {
     env.drain(env.job_limit, "");
   }
 
+  // CTRL.ENABLE cleared while several descriptors wait, so it may land as the
+  // fetcher moves on to the next one
+  const int batch = 4;
+  for (int round = 0; round < rounds && phases != "on"; ++round) {
+    mem.min_latency = bench.range(0, 40);
+    const int completed = env.sb.completed();
+    for (int i = 0; i < batch; ++i)
+      env.send(clean_job(bench, prof, slot, bench.range(0, 3), (round + i) % 16, true, 0x5200 + batch * round + i),
+               kRing);
+    bench.step(round * 37 % 700);
+    env.enable(false);
+    const uint64_t wrote = env.apb.last().done_cycle;
+    poll_idle(false, round, wrote, "CTRL.ENABLE cleared with several descriptors");
+    held += batch - (env.sb.completed() - completed);
+    env.enable(true);
+    env.drain(env.job_limit, "");
+  }
+
   // Acceptance on: IDLE only after the job's record
   for (int round = 0; round < rounds && phases != "off"; ++round) {
     mem.min_latency = bench.range(0, 40);
@@ -367,7 +386,7 @@ SPB_TEST(status_idle_fetch, 4000000) {
 
   env.check_counters();
   std::printf("%d reads of STATUS.IDLE = 1 checked, %d of %d jobs held by the cleared CTRL.ENABLE\n", idle_reads,
-              held, rounds);
+              held, rounds * (1 + batch));
 }
 
 #endif
