@@ -355,8 +355,8 @@ The corner cases of the statement of work and the reset rules are listed below.
      - passes
    * - Block reset without cutting an AXI transfer (CTRL.ENABLE and STATUS.IDLE)
      - dma_idle_offload, status_idle_fetch_offload (STATUS read in every cycle the APB
-       allows after each doorbell, with CTRL.ENABLE cleared 0 to 15 cycles after it and
-       with acceptance on)
+       allows after each doorbell, with CTRL.ENABLE cleared 0 to 15 cycles after it,
+       with it cleared while four descriptors wait, and with acceptance on)
      - listed miss. status_idle_fetch_offload fails: IDLE reads 1 between a doorbell
        and the AR of its descriptor fetch
 
