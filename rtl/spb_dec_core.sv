@@ -146,6 +146,8 @@ module spb_dec_core
   logic            [FRAME_W-1:0]                 map_frame;
   logic            [MSG_PAGE_W-1:0]              map_index;
   logic            [MSG_PAGE_W-1:0]              map_page;
+  logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] mem_slot_frame;
+  logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] mem_sealed_frame;
 
   logic            [NUM_LANES-1:0]               vn_valid;
   logic            [NUM_LANES-1:0]               vn_ready;
@@ -234,6 +236,8 @@ module spb_dec_core
     .map_frame       (map_frame),
     .map_index       (map_index),
     .map_page        (map_page),
+    .mem_slot_frame  (mem_slot_frame),
+    .mem_sealed_frame(mem_sealed_frame),
     .vn_valid        (vn_valid),
     .vn_ready        (vn_ready),
     .vn_channel      (vn_channel),
@@ -295,7 +299,9 @@ module spb_dec_core
     .map_valid   (map_valid),
     .map_frame   (map_frame),
     .map_index   (map_index),
-    .map_page    (map_page)
+    .map_page    (map_page),
+    .slot_frame  (mem_slot_frame),
+    .sealed_frame(mem_sealed_frame)
   );
 
   // ---------------------------------------------------------------------------

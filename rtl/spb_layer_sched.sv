@@ -91,6 +91,10 @@ module spb_layer_sched
   output logic [MSG_PAGE_W-1:0] map_index,
   output logic [MSG_PAGE_W-1:0] map_page,
 
+  // Frames that the lanes address in the message memory
+  output logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] mem_slot_frame,
+  output logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] mem_sealed_frame,
+
   // VN unit inputs
   output logic            [NUM_LANES-1:0]                vn_valid,
   input  logic            [NUM_LANES-1:0]                vn_ready,
@@ -379,6 +383,9 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0]              obs_renew;
 
   logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] retire_frame;
+
+  assign mem_slot_frame   = slot_frame;
+  assign mem_sealed_frame = slot_old_frame;
 
   for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_slot
     localparam logic [SLOT_IDX_W-1:0] SLOT = SLOT_IDX_W'(s);

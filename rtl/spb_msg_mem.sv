@@ -7,9 +7,10 @@ module spb_msg_mem
 #(
   parameter int NUM_RD    = 8,
   parameter int NUM_WR    = 9,
-  parameter int ROB_DEPTH = 8,
+  parameter int SLOT_RD   = NUM_RD,
+  parameter int SLOT_WR   = NUM_WR - 1,
+  parameter int RD_CREDIT = 8,
   parameter int IN_DEPTH  = 2,
-  parameter int BANK_Q    = 2,
   parameter int WR_USER_W = 4
 ) (
   input logic clk,
@@ -31,7 +32,7 @@ module spb_msg_mem
   input  spb_msg_word_t [NUM_WR-1:0]                wr_req_data,
   input  logic          [NUM_WR-1:0][WR_USER_W-1:0] wr_req_user,
 
-  // A write is done once it holds its place in the bank queue
+  // A write is done in the cycle its bank grants it
   output logic [NUM_WR-1:0]                wr_done,
   output logic [NUM_WR-1:0][WR_USER_W-1:0] wr_done_user,
 
@@ -39,28 +40,28 @@ module spb_msg_mem
   input logic                  map_valid,
   input logic [   FRAME_W-1:0] map_frame,
   input logic [MSG_PAGE_W-1:0] map_index,
-  input logic [MSG_PAGE_W-1:0] map_page
+  input logic [MSG_PAGE_W-1:0] map_page,
+
+  // Frames of the decoding slots, with the sealed frame still draining
+  input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
+  input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] sealed_frame
 );
 
   localparam int NUM_REQ = NUM_RD + NUM_WR;
-  localparam int ID_W = $clog2(NUM_REQ);
-  localparam int SLOT_W_R = (ROB_DEPTH > 1) ? $clog2(ROB_DEPTH) : 1;
-  localparam int ROB_CW = $clog2(ROB_DEPTH + 1);
   localparam int BANK_W = $clog2(MSG_BANKS);
   localparam int SUB_RAMS = MSG_BANK_DEPTH / MSG_PAGE_WORDS;
   localparam int SUB_W = $clog2(SUB_RAMS);
   localparam int SUB_AW = MSG_BANK_AW - SUB_W;
+  localparam int ROWS = 2 * NUM_DEC_SLOTS;
+  localparam int CREDIT_W = $clog2(RD_CREDIT + 1);
 
-  localparam logic [SLOT_W_R-1:0] ROB_LAST = SLOT_W_R'(ROB_DEPTH - 1);
-  localparam logic [ROB_CW-1:0] ROB_FULL = ROB_CW'(ROB_DEPTH);
+  localparam logic [CREDIT_W-1:0] CREDIT_FULL = CREDIT_W'(RD_CREDIT);
 
   typedef struct packed {
     logic                   we;
     logic [MSG_BANK_AW-1:0] row;
     logic [BANK_W-1:0]      bank;
     spb_msg_word_t          data;
-    logic [ID_W-1:0]        id;
-    logic [SLOT_W_R-1:0]    slot;
     logic [WR_USER_W-1:0]   user;
   } mem_req_t;
 
@@ -68,16 +69,14 @@ module spb_msg_mem
     logic                   we;
     logic [MSG_BANK_AW-1:0] row;
     spb_msg_word_t          data;
-    logic [ID_W-1:0]        id;
-    logic [SLOT_W_R-1:0]    slot;
   } bank_req_t;
 
   // ---------------------------------------------------------------------------
   // Page table
   // ---------------------------------------------------------------------------
-  // Page i of frame f lies on physical page table_q[f][i]. The table stays in
-  // registers with one select per requester: it holds 1,280 bits, below the
-  // macro threshold, and all requesters translate in the same cycle.
+  // Page i of frame f lies on physical page table_q[f][i]. The table holds
+  // 1,280 bits, below the macro threshold, and every requester translates in
+  // the same cycle, so it stays in registers.
   logic [MSG_PAGE_W-1:0] table_q[NUM_FRAMES][MSG_PAGES];
 
   always_ff @(posedge clk) begin
@@ -86,18 +85,57 @@ module spb_msg_mem
     end
   end
 
-  // Addresses of the requesters, translated before they are queued
+  // Rows of the slot frames
+  logic [ROWS-1:0][FRAME_W-1:0] row_frame;
+  logic [MSG_PAGE_W-1:0]        row_page  [ROWS][MSG_PAGES];
+
+  for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_row_frame
+    assign row_frame[s]               = slot_frame[s];
+    assign row_frame[NUM_DEC_SLOTS+s] = sealed_frame[s];
+  end
+
+  always_comb begin
+    for (int k = 0; k < ROWS; k++) begin
+      for (int i = 0; i < MSG_PAGES; i++) begin
+        row_page[k][i] = table_q[row_frame[k]][i];
+      end
+    end
+  end
+
+  // Translation at every requester
   logic [NUM_REQ-1:0][MSG_VA_W-1:0]   in_addr;
   logic [NUM_REQ-1:0][MSG_PAGE_W-1:0] in_page;
   logic [NUM_REQ-1:0]                 obs_push;
 
   for (genvar q = 0; q < NUM_REQ; q++) begin : g_translate
+    localparam bit SLOT_ONLY = (q < SLOT_RD) || ((q >= NUM_RD) && (q < NUM_RD + SLOT_WR));
+
+    logic [   FRAME_W-1:0] frame;
+    logic [MSG_PAGE_W-1:0] index;
+
     if (q < NUM_RD) begin : g_rd
       assign in_addr[q] = rd_req_addr[q];
     end else begin : g_wr
       assign in_addr[q] = wr_req_addr[q-NUM_RD];
     end
-    assign in_page[q] = table_q[in_addr[q][MSG_VA_W-1:MSG_AW]][in_addr[q][MSG_AW-1:MSG_PAGE_AW]];
+
+    assign frame = in_addr[q][MSG_VA_W-1:MSG_AW];
+    assign index = in_addr[q][MSG_AW-1:MSG_PAGE_AW];
+
+    // Rows that share a frame hold the same pages, so every matching row is
+    // merged without a priority.
+    if (SLOT_ONLY) begin : g_slot
+      always_comb begin
+        in_page[q] = '0;
+        for (int k = 0; k < ROWS; k++) begin
+          if (frame == row_frame[k]) begin
+            in_page[q] = in_page[q] | row_page[k][index];
+          end
+        end
+      end
+    end else begin : g_full
+      assign in_page[q] = table_q[frame][index];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -107,21 +145,10 @@ module spb_msg_mem
   logic     [NUM_REQ-1:0] head_valid;
   logic     [NUM_REQ-1:0] head_pop;
 
-  logic [NUM_RD-1:0][SLOT_W_R-1:0] rob_tail_q;
-  logic [NUM_RD-1:0][SLOT_W_R-1:0] rob_head_q;
-  logic [NUM_RD-1:0][ROB_CW-1:0]   rob_count_q;
+  logic [NUM_RD-1:0][CREDIT_W-1:0] credit_q;
   logic [NUM_RD-1:0]               rd_in_ready;
 
-  function automatic logic [SLOT_W_R-1:0] rob_next(input logic [SLOT_W_R-1:0] ptr);
-    if (ptr == ROB_LAST) begin
-      return '0;
-    end
-    return ptr + 1'b1;
-  endfunction
-
   for (genvar r = 0; r < NUM_RD; r++) begin : g_rd_in
-    localparam logic [ID_W-1:0] ID = ID_W'(r);
-
     mem_req_t push_entry;
 
     always_comb begin
@@ -129,11 +156,9 @@ module spb_msg_mem
       push_entry.we   = 1'b0;
       push_entry.row  = {in_page[r], rd_req_addr[r][MSG_PAGE_AW-1:BANK_W]};
       push_entry.bank = rd_req_addr[r][BANK_W-1:0];
-      push_entry.id   = ID;
-      push_entry.slot = rob_tail_q[r];
     end
 
-    assign rd_req_ready[r] = rd_in_ready[r] && (rob_count_q[r] != ROB_FULL);
+    assign rd_req_ready[r] = rd_in_ready[r] && (credit_q[r] != CREDIT_FULL);
     assign obs_push[r]     = rd_req_valid[r] && rd_req_ready[r];
 
     spb_core_fifo #(
@@ -153,8 +178,6 @@ module spb_msg_mem
   end
 
   for (genvar w = 0; w < NUM_WR; w++) begin : g_wr_in
-    localparam logic [ID_W-1:0] ID = ID_W'(NUM_RD + w);
-
     mem_req_t push_entry;
 
     always_comb begin
@@ -163,7 +186,6 @@ module spb_msg_mem
       push_entry.row  = {in_page[NUM_RD+w], wr_req_addr[w][MSG_PAGE_AW-1:BANK_W]};
       push_entry.bank = wr_req_addr[w][BANK_W-1:0];
       push_entry.data = wr_req_data[w];
-      push_entry.id   = ID;
       push_entry.user = wr_req_user[w];
     end
 
@@ -183,18 +205,15 @@ module spb_msg_mem
     );
 
     assign obs_push[NUM_RD+w] = wr_req_valid[w] && wr_req_ready[w];
-    assign wr_done[w]        = head_pop[NUM_RD+w];
-    assign wr_done_user[w] = head[NUM_RD+w].user;
+    assign wr_done[w]         = head_pop[NUM_RD+w];
+    assign wr_done_user[w]    = head[NUM_RD+w].user;
   end
 
   // ---------------------------------------------------------------------------
-  // Bank arbitration and queues
+  // Bank arbitration and access
   // ---------------------------------------------------------------------------
-  logic [MSG_BANKS-1:0][NUM_REQ-1:0] bank_grant;
-  logic [MSG_BANKS-1:0]              ram_read_q1;
-  logic [MSG_BANKS-1:0][ID_W-1:0]    ram_id_q1;
-  logic [MSG_BANKS-1:0][SLOT_W_R-1:0] ram_slot_q1;
-  spb_msg_word_t [MSG_BANKS-1:0]     ram_rdata_q1;
+  logic          [MSG_BANKS-1:0][NUM_REQ-1:0] bank_grant;
+  spb_msg_word_t [MSG_BANKS-1:0]              bank_rdata_q1;
 
   always_comb begin
     head_pop = '0;
@@ -206,22 +225,21 @@ module spb_msg_mem
   for (genvar b = 0; b < MSG_BANKS; b++) begin : g_bank
     localparam logic [BANK_W-1:0] BANK = BANK_W'(b);
 
-    logic [NUM_REQ-1:0] request;
-    logic [NUM_REQ-1:0] masked;
-    logic [NUM_REQ-1:0] pick_from;
-    logic [NUM_REQ-1:0] prio_q;
-    logic               queue_ready;
-    bank_req_t          grant_entry;
-    logic               queue_valid;
-    bank_req_t          queue_head;
-    logic [SUB_RAMS-1:0] sub_req;
-    logic [SUB_W-1:0]   sub_sel_q1;
+    logic          [NUM_REQ-1:0]  request;
+    logic          [NUM_REQ-1:0]  masked;
+    logic          [NUM_REQ-1:0]  pick_from;
+    logic          [NUM_REQ-1:0]  prio_q;
+    bank_req_t                    grant_entry;
+    logic                         access_valid_q;
+    bank_req_t                    access_q;
+    logic          [SUB_RAMS-1:0] sub_req;
+    logic          [   SUB_W-1:0] sub_sel_q1;
     spb_msg_word_t [SUB_RAMS-1:0] sub_rdata;
 
     // Round robin over the requesters whose head targets this bank
     always_comb begin
       for (int r = 0; r < NUM_REQ; r++) begin
-        request[r] = head_valid[r] && (head[r].bank == BANK) && queue_ready;
+        request[r] = head_valid[r] && (head[r].bank == BANK);
       end
       masked        = request & prio_q;
       pick_from     = (masked != '0) ? masked : request;
@@ -243,32 +261,31 @@ module spb_msg_mem
           grant_entry.we   = grant_entry.we | head[r].we;
           grant_entry.row  = grant_entry.row | head[r].row;
           grant_entry.data = grant_entry.data | head[r].data;
-          grant_entry.id   = grant_entry.id | head[r].id;
-          grant_entry.slot = grant_entry.slot | head[r].slot;
         end
       end
     end
 
-    spb_core_fifo #(
-      .T    (bank_req_t),
-      .DEPTH(BANK_Q)
-    ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (1'b0),
-      .push_valid(bank_grant[b] != '0),
-      .push_ready(queue_ready),
-      .push_data (grant_entry),
-      .pop_valid (queue_valid),
-      .pop_ready (1'b1),
-      .pop_data  (queue_head)
-    );
+    // The access register goes to the RAM in the cycle after the grant and is
+    // never held, so one register takes the place of a bank queue.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        access_valid_q <= 1'b0;
+      end else begin
+        access_valid_q <= (bank_grant[b] != '0);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_grant[b] != '0) begin
+        access_q <= grant_entry;
+      end
+    end
 
     // Four 256-word RAMs per bank
     for (genvar s = 0; s < SUB_RAMS; s++) begin : g_sub
       localparam logic [SUB_W-1:0] SUB = SUB_W'(s);
 
-      assign sub_req[s] = queue_valid && (queue_head.row[MSG_BANK_AW-1:SUB_AW] == SUB);
+      assign sub_req[s] = access_valid_q && (access_q.row[MSG_BANK_AW-1:SUB_AW] == SUB);
 
       spb_ram #(
         .DEPTH(MSG_PAGE_WORDS),
@@ -276,99 +293,90 @@ module spb_msg_mem
       ) u_ram (
         .clk  (clk),
         .req  (sub_req[s]),
-        .we   (queue_head.we),
-        .addr (queue_head.row[SUB_AW-1:0]),
-        .wdata(queue_head.data),
+        .we   (access_q.we),
+        .addr (access_q.row[SUB_AW-1:0]),
+        .wdata(access_q.data),
         .rdata(sub_rdata[s])
       );
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ram_read_q1[b] <= 1'b0;
-      end else begin
-        ram_read_q1[b] <= queue_valid && !queue_head.we;
-      end
-    end
-
     always_ff @(posedge clk) begin
-      if (queue_valid) begin
-        ram_id_q1[b]   <= queue_head.id;
-        ram_slot_q1[b] <= queue_head.slot;
-        sub_sel_q1     <= queue_head.row[MSG_BANK_AW-1:SUB_AW];
+      if (access_valid_q) begin
+        sub_sel_q1 <= access_q.row[MSG_BANK_AW-1:SUB_AW];
       end
     end
 
-    assign ram_rdata_q1[b] = sub_rdata[sub_sel_q1];
+    assign bank_rdata_q1[b] = sub_rdata[sub_sel_q1];
   end
 
   // ---------------------------------------------------------------------------
-  // Reorder buffers
+  // Read responses
   // ---------------------------------------------------------------------------
-  for (genvar r = 0; r < NUM_RD; r++) begin : g_rob
-    localparam logic [ID_W-1:0] ID = ID_W'(r);
+  // A read returns exactly two cycles after its grant, and a reader is granted
+  // at most once per cycle in request order, so responses only need the bank
+  // of each grant and a FIFO. The credit bounds the reads between acceptance
+  // and delivery, so the FIFO never overflows.
+  logic [NUM_RD-1:0] obs_rsp_push;
+  logic [NUM_RD-1:0] obs_rsp_room;
 
-    spb_msg_word_t            rob_data_q [ROB_DEPTH];
-    logic [ROB_DEPTH-1:0]     rob_full_q;
-    logic [ROB_DEPTH-1:0]     fill;
-    spb_msg_word_t [ROB_DEPTH-1:0] fill_data;
-    logic                     alloc;
-    logic                     release_head;
+  for (genvar r = 0; r < NUM_RD; r++) begin : g_rsp
+    logic              alloc;
+    logic              release_head;
+    logic              grant_valid_q;
+    logic [BANK_W-1:0] grant_bank_q;
+    logic              grant_valid_q1;
+    logic [BANK_W-1:0] grant_bank_q1;
 
     assign alloc        = rd_req_valid[r] && rd_req_ready[r];
     assign release_head = rd_rsp_valid[r] && rd_rsp_ready[r];
 
-    always_comb begin
-      fill      = '0;
-      fill_data = '0;
-      for (int k = 0; k < ROB_DEPTH; k++) begin
-        for (int b = 0; b < MSG_BANKS; b++) begin
-          if (ram_read_q1[b] && (ram_id_q1[b] == ID) && (ram_slot_q1[b] == SLOT_W_R'(unsigned'(k)))) begin
-            fill[k]      = 1'b1;
-            fill_data[k] = fill_data[k] | ram_rdata_q1[b];
-          end
-        end
+    // Read credit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_q[r] <= '0;
+      end else if (alloc && !release_head) begin
+        credit_q[r] <= credit_q[r] + 1'b1;
+      end else if (release_head && !alloc) begin
+        credit_q[r] <= credit_q[r] - 1'b1;
       end
     end
 
+    // Bank tag of each grant
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rob_tail_q[r]  <= '0;
-        rob_head_q[r]  <= '0;
-        rob_count_q[r] <= '0;
-        rob_full_q     <= '0;
+        grant_valid_q  <= 1'b0;
+        grant_valid_q1 <= 1'b0;
       end else begin
-        if (alloc) begin
-          rob_tail_q[r] <= rob_next(rob_tail_q[r]);
-        end
-        if (release_head) begin
-          rob_head_q[r] <= rob_next(rob_head_q[r]);
-        end
-        if (alloc && !release_head) begin
-          rob_count_q[r] <= rob_count_q[r] + 1'b1;
-        end else if (release_head && !alloc) begin
-          rob_count_q[r] <= rob_count_q[r] - 1'b1;
-        end
-        for (int k = 0; k < ROB_DEPTH; k++) begin
-          if (fill[k]) begin
-            rob_full_q[k] <= 1'b1;
-          end else if (release_head && (rob_head_q[r] == SLOT_W_R'(unsigned'(k)))) begin
-            rob_full_q[k] <= 1'b0;
-          end
-        end
+        grant_valid_q  <= head_pop[r];
+        grant_valid_q1 <= grant_valid_q;
       end
     end
 
     always_ff @(posedge clk) begin
-      for (int k = 0; k < ROB_DEPTH; k++) begin
-        if (fill[k]) begin
-          rob_data_q[k] <= fill_data[k];
-        end
+      if (head_pop[r]) begin
+        grant_bank_q <= head[r].bank;
+      end
+      if (grant_valid_q) begin
+        grant_bank_q1 <= grant_bank_q;
       end
     end
 
-    assign rd_rsp_valid[r] = rob_full_q[rob_head_q[r]];
-    assign rd_rsp_data[r]  = rob_data_q[rob_head_q[r]];
+    assign obs_rsp_push[r] = grant_valid_q1;
+
+    spb_core_fifo #(
+      .T    (spb_msg_word_t),
+      .DEPTH(RD_CREDIT)
+    ) u_rsp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push_valid(grant_valid_q1),
+      .push_ready(obs_rsp_room[r]),
+      .push_data (bank_rdata_q1[grant_bank_q1]),
+      .pop_valid (rd_rsp_valid[r]),
+      .pop_ready (rd_rsp_ready[r]),
+      .pop_data  (rd_rsp_data[r])
+    );
   end
 
 endmodule

@@ -5,7 +5,9 @@
 bind spb_msg_mem spb_msg_mem_checker #(
   .NUM_RD   (NUM_RD),
   .NUM_WR   (NUM_WR),
-  .ROB_DEPTH(ROB_DEPTH),
+  .SLOT_RD  (SLOT_RD),
+  .SLOT_WR  (SLOT_WR),
+  .RD_CREDIT(RD_CREDIT),
   .WR_USER_W(WR_USER_W)
 ) u_msg_mem_checker (
   .clk         (clk),
@@ -29,5 +31,9 @@ bind spb_msg_mem spb_msg_mem_checker #(
   .map_page    (map_page),
   .in_push     (obs_push),
   .in_addr     (in_addr),
-  .in_page     (in_page)
+  .in_page     (in_page),
+  .slot_frame  (slot_frame),
+  .sealed_frame(sealed_frame),
+  .rsp_push    (obs_rsp_push),
+  .rsp_room    (obs_rsp_room)
 );

@@ -7,7 +7,9 @@ module spb_msg_mem_checker
 #(
   parameter int NUM_RD    = 8,
   parameter int NUM_WR    = 9,
-  parameter int ROB_DEPTH = 8,
+  parameter int SLOT_RD   = NUM_RD,
+  parameter int SLOT_WR   = NUM_WR - 1,
+  parameter int RD_CREDIT = 8,
   parameter int WR_USER_W = 4
 ) (
   input logic                                      clk,
@@ -33,7 +35,13 @@ module spb_msg_mem_checker
   input logic [   MSG_PAGE_W-1:0]                 map_page,
   input logic [NUM_RD+NUM_WR-1:0]                 in_push,
   input logic [NUM_RD+NUM_WR-1:0][  MSG_VA_W-1:0] in_addr,
-  input logic [NUM_RD+NUM_WR-1:0][MSG_PAGE_W-1:0] in_page
+  input logic [NUM_RD+NUM_WR-1:0][MSG_PAGE_W-1:0] in_page,
+
+  // Slot frames and response FIFO pushes
+  input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
+  input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] sealed_frame,
+  input logic [       NUM_RD-1:0]              rsp_push,
+  input logic [       NUM_RD-1:0]              rsp_room
 );
 
   // ---------------------------------------------------------------------------
@@ -99,8 +107,8 @@ module spb_msg_mem_checker
         if (rd_req_valid[r] && rd_req_ready[r]) begin
           reads_open[r]++;
         end
-        a_rob_bound :
-        assert (reads_open[r] <= ROB_DEPTH)
+        a_credit_bound :
+        assert (reads_open[r] <= RD_CREDIT)
         else $error("reader %0d has %0d reads in flight", r, reads_open[r]);
       end
       for (int w = 0; w < NUM_WR; w++) begin
@@ -121,7 +129,33 @@ module spb_msg_mem_checker
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Slot frames and responses
+  // ---------------------------------------------------------------------------
+  // A requester that translates through the slot rows must address the frame
+  // of a decoding slot or of the sealed frame that a slot still drains
+  function automatic bit slot_frame_hit(input logic [FRAME_W-1:0] frame);
+    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+      if (frame == slot_frame[s] || frame == sealed_frame[s]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  for (genvar q = 0; q < NUM_RD + NUM_WR; q++) begin : g_slot_only
+    if ((q < SLOT_RD) || ((q >= NUM_RD) && (q < NUM_RD + SLOT_WR))) begin : g_check
+      a_slot_frame :
+      assert property (@(posedge clk) disable iff (!rst_n) in_push[q] |-> slot_frame_hit(in_addr[q][MSG_VA_W-1:MSG_AW]))
+      else $error("requester %0d addresses frame %0d outside the slots", q, in_addr[q][MSG_VA_W-1:MSG_AW]);
+    end
+  end
+
   for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
+    a_rsp_room :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_push[r] |-> rsp_room[r])
+    else $error("reader %0d: response FIFO full at a response", r);
+
     a_req_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[r] && !rd_req_ready[r] |=> rd_req_valid[r] && $stable(

@@ -11,6 +11,7 @@ module tb_msg_mem;
   localparam int ADDRS     = 384;
   localparam int CYCLES    = 40000;
   localparam int WATCHDOG  = 60000;
+  localparam int SLOT_WR   = NUM_WR - 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -32,6 +33,8 @@ module tb_msg_mem;
   logic          [FRAME_W-1:0]               map_frame;
   logic          [MSG_PAGE_W-1:0]            map_index;
   logic          [MSG_PAGE_W-1:0]            map_page;
+  logic          [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame;
+  logic          [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] sealed_frame;
 
   spb_msg_mem #(
     .NUM_RD    (NUM_RD),
@@ -56,7 +59,9 @@ module tb_msg_mem;
     .map_valid    (map_valid),
     .map_frame    (map_frame),
     .map_index    (map_index),
-    .map_page     (map_page)
+    .map_page     (map_page),
+    .slot_frame   (slot_frame),
+    .sealed_frame(sealed_frame)
   );
 
   always #5 clk = ~clk;
@@ -89,7 +94,9 @@ module tb_msg_mem;
   int reads_done = 0;
   int writes_done = 0;
   int phase_fill = 1;
-  int fill_next = 0;
+  int fill_count = 0;
+  bit fill_taken [ADDRS];
+  bit slot_hit [NUM_FRAMES];
   int load_pct = 100;
 
   function automatic spb_msg_word_t random_word();
@@ -100,18 +107,30 @@ module tb_msg_mem;
     return x;
   endfunction
 
+  // Readers and all writers but the last address only the slot frames
+  function automatic bit may_address(input bit slot_only, input int k);
+    return !slot_only || slot_hit[addr_set[k][MSG_VA_W-1:MSG_AW]];
+  endfunction
+
   function automatic int pick_read();
     for (int t = 0; t < 8; t++) begin
       int k = $urandom_range(ADDRS - 1);
-      if (written[k] && pend_wr[k] == 0) return k;
+      if (may_address(1'b1, k) && written[k] && pend_wr[k] == 0) return k;
     end
     return -1;
   endfunction
 
-  function automatic int pick_write();
+  function automatic int pick_write(input bit slot_only);
     for (int t = 0; t < 8; t++) begin
       int k = $urandom_range(ADDRS - 1);
-      if (pend_wr[k] == 0 && pend_rd[k] == 0) return k;
+      if (may_address(slot_only, k) && pend_wr[k] == 0 && pend_rd[k] == 0) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_fill(input bit slot_only);
+    for (int k = 0; k < ADDRS; k++) begin
+      if (!fill_taken[k] && may_address(slot_only, k)) return k;
     end
     return -1;
   endfunction
@@ -140,6 +159,7 @@ module tb_msg_mem;
         end
       end while (!fresh);
       written[i] = 0;
+      fill_taken[i] = 0;
       pend_wr[i] = 0;
       pend_rd[i] = 0;
     end
@@ -154,6 +174,15 @@ module tb_msg_mem;
     map_frame    = '0;
     map_index    = '0;
     map_page     = '0;
+
+    // Slot frames drawn with repeats, so some rows share a frame
+    for (int f = 0; f < NUM_FRAMES; f++) slot_hit[f] = 0;
+    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+      slot_frame[s]     = FRAME_W'($urandom_range(NUM_FRAMES - 1));
+      sealed_frame[s] = FRAME_W'($urandom_range(NUM_FRAMES - 1));
+      slot_hit[slot_frame[s]]     = 1;
+      slot_hit[sealed_frame[s]] = 1;
+    end
     for (int r = 0; r < NUM_RD; r++) rd_index[r] = -1;
     for (int w = 0; w < NUM_WR; w++) begin
       wr_index[w] = -1;
@@ -244,10 +273,12 @@ module tb_msg_mem;
       // New requests
       if (phase_fill != 0) begin
         for (int w = 0; w < NUM_WR; w++) begin
-          if (wr_index[w] < 0 && fill_next < ADDRS) begin
-            wr_index[w] = fill_next;
-            pend_wr[fill_next]++;
-            fill_next++;
+          automatic int idx = pick_fill(w < SLOT_WR);
+          if (wr_index[w] < 0 && idx >= 0) begin
+            wr_index[w] = idx;
+            fill_taken[idx] = 1;
+            pend_wr[idx]++;
+            fill_count++;
             wr_req_addr[w] <= addr_set[wr_index[w]];
             wr_req_data[w] <= random_word();
             wr_req_user[w] <= WR_USER_W'(wr_count[w]);
@@ -255,7 +286,7 @@ module tb_msg_mem;
             wr_req_valid[w] <= 1'b1;
           end
         end
-        if (fill_next == ADDRS && writes_done == ADDRS) phase_fill = 0;
+        if (fill_count == ADDRS && writes_done == ADDRS) phase_fill = 0;
       end else if (cycle < CYCLES) begin
         for (int r = 0; r < NUM_RD; r++) begin
           if (rd_index[r] < 0 && $urandom_range(99) < load_pct) begin
@@ -270,7 +301,7 @@ module tb_msg_mem;
         end
         for (int w = 0; w < NUM_WR; w++) begin
           if (wr_index[w] < 0 && $urandom_range(99) < load_pct / 2) begin
-            automatic int idx = pick_write();
+            automatic int idx = pick_write(w < SLOT_WR);
             if (idx >= 0) begin
               wr_index[w] = idx;
               pend_wr[idx]++;
