@@ -95,9 +95,10 @@ The largest frame, GF(64) with N = 682, E = 2,728 and n_m = 32, takes 27 pages. 
 code takes 3 pages, so many of its frames fit.
 
 The message memory translates the page of the frame into a physical page through a
-page table of 8 frames by 32 entries of 5 bits, at the input queue of every requester.
-The bank bits lie below the page, so translation leaves the bank unchanged, and a
-queued request keeps its physical page even if the table changes behind it.
+page table of 8 frames by 32 entries of 5 bits, at the input queue of every requester
+(Section 4.1). The bank bits lie below the page, so translation leaves the bank
+unchanged, and a queued request keeps its physical page even if the table changes
+behind it.
 
 The page allocator (``spb_page_alloc``) keeps a free-page map and the owning frame of
 every page. The frame at the head of the staging order takes the lowest free page, one
@@ -366,6 +367,7 @@ Memory                 Organization                                Macros
 =====================  ==========================================  ===========================
 Message memory         8 banks x 1,024 words x 256 bits            32 x fakeram7_256x256
 Message page table     8 frames x 32 entries x 5 bits              registers
+Read responses         8 readers x 8 words x 256 bits              registers
 Profile edge tables    16 copies x 384 words x 256 bits            16 x 2 x fakeram7_256x256
 Inline HARQ buffers    16 processes x 4,096 LLRs x 8 bits          8 x fakeram7_256x256
 Decision hold          8 lanes x 256 words x 18 bits, 1R1W         16 x fakeregfile_128x64
@@ -390,8 +392,9 @@ former, one slot or the output stage at a time, and all four work in the same cy
 the decision buffer has one RAM per frame. The inverse tables of all frames share one
 RAM with the frame in the address, and each slot reads its own copy because both slots
 look up an inverse in the same cycle. All 17 requesters of the message memory translate
-their pages in the same cycle, so the page table has one select per requester. Every
-lane can pop its own queue in the same cycle. The two slots can decode frames of
+their pages in the same cycle, so the page table stays in registers with one select per
+requester. Every reader of the message memory takes a response in the same cycle, so
+each has its own response FIFO. Every lane can pop its own queue in the same cycle. The two slots can decode frames of
 different profiles, so each keeps the column weights of its own frame.
 
 A decision buffer word holds eight consecutive columns, the group that the output stage
@@ -411,6 +414,51 @@ the statement of work. It is kept at this size because one frame of the largest 
 within the limits (GF(64), N = 682, column weight 4, n_m = 32) needs
 (682 + 2,728) x 2 = 6,820 words (1.75 Mbit) on its own, and a frame of the test code
 must still be able to stage beside two large frames of 4,092 and 3,072 words.
+
+4.1 Message Memory
+------------------
+
+The message memory (``spb_msg_mem``) serves 17 requesters: the read port and the C2V
+write port of each of the eight lanes, and the channel write port of the former. A
+request is translated and placed in a two-entry input queue of its requester, and only
+the queue head competes for its bank. Each bank grants one head per cycle, round robin
+over the requesters, and the granted request is placed in the bank's access register,
+which drives the RAM in the next cycle. A write is done in the cycle of its grant. A
+read word leaves the RAM in the cycle after the access and is taken into the reader's
+response FIFO in that cycle.
+
+The stages of a read are listed below, with the cycle of each relative to the
+acceptance of the request when its bank is free.
+
+=====================================  =======  ====================================
+Stage                                  Cycle    Register
+=====================================  =======  ====================================
+Acceptance and translation             0        input queue (2 entries)
+Grant                                  1        access register of the bank
+RAM access                             2        RAM output
+Response FIFO push                     3        response FIFO (8 words)
+Response valid                         4
+=====================================  =======  ====================================
+
+Every read therefore returns exactly two cycles after its grant. A requester has one
+queue head, and the head targets one bank, so a reader is granted at most once per
+cycle and in the order of its requests. The access register is replaced every cycle and
+never waits. Responses of a reader thus come back in request order at a fixed latency
+from the grant, and a bank conflict only delays the grant while the request waits at
+the queue head. Each reader carries the bank of its grant along for two cycles and
+takes the word of that bank into its FIFO, so no response is reordered. A reader
+accepts a request only while fewer than eight of its reads lie between acceptance and
+delivery. The FIFO of eight words therefore has room for every response when the lane
+holds its responses back (``rd_rsp_ready`` low).
+
+The lanes address only the frame of each decoding slot and the sealed frame that a
+slot may still drain (Section 2.4). Before their queues, the lanes translate through
+four rows of the page table, the rows of these four frames, and each takes its page
+from the row whose frame matches its address. Two rows of the same frame hold the same
+pages, so every matching row is taken without a priority. A lane request for any other
+frame would be translated wrongly, and the message memory checker fails on one. The
+former writes the frame being staged, which is in no slot, so it translates through
+the whole table.
 
 5. Encoder
 ==========
