@@ -1,6 +1,9 @@
 // =============================================================================
 // test_reset.cpp : reset release, first-cycle accesses and reset under traffic
 // =============================================================================
+#include <cstdio>
+#include <functional>
+
 #include "apb_driver.h"
 #include "env.h"
 #include "regmap.h"
@@ -8,6 +11,7 @@
 #if defined(SPB_BUILD_OFFLOAD)
 #include "axi_mem.h"
 #else
+#include "axis_sink.h"
 #include "axis_source.h"
 #endif
 
@@ -37,10 +41,12 @@ void check_idle_registers(Env& env, const char* when) {
   for (int s = 0; s < kSlots; ++s) env.check_slot(s, strf("%s, slot %d", when, s));
 }
 
-// Asserts rst_n between the samples of the next cycle and its rising edge
-void reset_mid_cycle(Bench& bench, Env& env, int low_cycles) {
+// Asserts rst_n between the samples of the next cycle and its rising edge.
+// in_reset runs once rst_n is low.
+void reset_mid_cycle(Bench& bench, Env& env, int low_cycles, const std::function<void()>& in_reset = nullptr) {
   bench.before_next_edge([&bench] { bench.assert_reset(); });
   bench.step();
+  if (in_reset) in_reset();
   bench.step(low_cycles);
   bench.release_reset();
   while (bench.in_reset()) bench.step();
@@ -268,4 +274,239 @@ SPB_TEST(reset_first_access, 3000000) {
   small_jobs(bench, env, 3, 0x400);
   env.drain(env.job_limit, "jobs after the first-cycle accesses");
   env.check_counters();
+}
+
+// -----------------------------------------------------------------------------
+// First access after a reset that cuts traffic
+// -----------------------------------------------------------------------------
+// Each round runs jobs of a short and a long code and resets the block at a
+// chosen point of their transfers. In the first cycle after the reset an APB
+// setup phase is driven, and it must complete in the second with no wait
+// state. Inline offers a new burst's header beat from the first cycle, which
+// must be taken in the second and complete as BAD_PROFILE with cause
+// NOT_COMMITTED, with no packet or beat left from the cut jobs. Offload offers
+// AR, AW and W ready from the first cycle. RREADY and BREADY must be high in
+// every cycle with nothing outstanding, and no request may be issued before
+// the next doorbell. Jobs then run normally.
+namespace {
+
+enum class Cut { READ_DATA, WRITE_RESPONSE, W_BEAT, MID_BURST, MID_PACKET, ANY };
+
+const char* cut_name(Cut cut) {
+  switch (cut) {
+    case Cut::READ_DATA: return "reads waiting for data";
+    case Cut::WRITE_RESPONSE: return "writes waiting for their responses";
+    case Cut::W_BEAT: return "a W beat offered and not taken";
+    case Cut::MID_BURST: return "a burst in the middle of its beats";
+    case Cut::MID_PACKET: return "an output packet in the middle of its beats";
+    case Cut::ANY: return "a random point";
+  }
+  return "";
+}
+
+void cut_jobs(Bench& bench, Env& env, int count, int tag_base) {
+  for (int i = 0; i < count; ++i) {
+    const int slot = i % 2;
+    const spb::Profile& prof = case_profile(slot ? "testcode" : "small64");
+    const spb::Derived der = spb::validate(prof);
+    const int rv = bench.range(0, 3);
+    const auto info = random_bits(bench.rng(), spb::info_bit_count(prof));
+    env.send(decode_job(prof, slot, rv, i % 16, true, tag_base + i, clean_llr(prof, der, rv, info, 40)), 0);
+  }
+}
+
+void start_cut_traffic(Bench& bench, Env& env) {
+  env.load(0, case_profile("small64"));
+  env.load(1, case_profile("testcode"));
+  env.clear_w1c();
+  env.enable();
+#if defined(SPB_BUILD_OFFLOAD)
+  env.setup_ring(0, 4, 5, bench.range(0, 3));
+#else
+  (void)bench;
+#endif
+}
+
+}  // namespace
+
+SPB_TEST(reset_cut_first_access, 6000000) {
+  Env env(bench);
+  Apb& apb = env.apb;
+  Top& top = bench.top();
+  bench.reset(bench.range(2, 8));
+
+  // Transfers open at the design's ports, counted from its handshakes
+  int reads_open = 0;
+  int writes_open = 0;
+  bool w_waiting = false;
+  bool in_burst = false;
+  bench.add_monitor([&] {
+    if (bench.in_reset()) return;
+#if defined(SPB_BUILD_OFFLOAD)
+    if (top.axi_arvalid && top.axi_arready) ++reads_open;
+    if (top.axi_rvalid && top.axi_rready && top.axi_rlast) --reads_open;
+    if (top.axi_awvalid && top.axi_awready) ++writes_open;
+    if (top.axi_bvalid && top.axi_bready) --writes_open;
+    w_waiting = top.axi_wvalid && !top.axi_wready;
+#else
+    if (top.axis_in_tvalid && top.axis_in_tready) in_burst = !top.axis_in_tlast;
+#endif
+  });
+
+  // First and second cycle after each reset, and the ports until the next
+  // doorbell (Offload)
+  const uint32_t irq_enable = 1u << SPB_IRQ_COMPLETION | 1u << SPB_IRQ_SHADOW_FREE;
+  uint64_t first = ~0ull;
+  bool write = false;
+  bool seen_first = false;
+  bool seen_second = false;
+  bool quiet = false;
+  bench.add_monitor([&] {
+    if (bench.in_reset()) return;
+    if (bench.cycle() == first) {
+      seen_first = true;
+      if (!top.apb_psel || top.apb_penable) fail("harness: APB setup phase not driven in the first cycle");
+#if defined(SPB_BUILD_INLINE)
+      if (!top.axis_in_tvalid) fail("harness: burst beat not offered in the first cycle after reset");
+      if (top.axis_in_tready) fail("first cycle after a cut reset: TREADY high, the specification raises it in the second");
+      if (top.axis_out_tvalid) fail("first cycle after a cut reset: output beat offered, no job has been accepted");
+#endif
+    } else if (bench.cycle() == first + 1) {
+      seen_second = true;
+      if (!top.apb_pready)
+        fail("APB %s set up in the first cycle after a cut reset not completed in the second", write ? "write" : "read");
+#if defined(SPB_BUILD_INLINE)
+      if (!top.axis_in_tready) fail("burst beat offered since the first cycle after a cut reset: TREADY low in the second");
+#endif
+    }
+#if defined(SPB_BUILD_OFFLOAD)
+    if (!quiet) return;
+    const uint64_t after = bench.cycle() - first + 1;
+    if (!top.axi_rready)
+      fail("cycle %llu after a cut reset: RREADY low with nothing outstanding", (unsigned long long)after);
+    if (!top.axi_bready)
+      fail("cycle %llu after a cut reset: BREADY low with nothing outstanding", (unsigned long long)after);
+    if (top.axi_arvalid || top.axi_awvalid || top.axi_wvalid)
+      fail("cycle %llu after a cut reset: AXI request before any doorbell (ARVALID %d AWVALID %d WVALID %d, address "
+           "0x%010llx)",
+           (unsigned long long)after, int(top.axi_arvalid), int(top.axi_awvalid), int(top.axi_wvalid),
+           (unsigned long long)(top.axi_arvalid ? top.axi_araddr : top.axi_awaddr));
+#endif
+  });
+
+#if defined(SPB_BUILD_OFFLOAD)
+  const Cut cuts[] = {Cut::READ_DATA, Cut::WRITE_RESPONSE, Cut::W_BEAT, Cut::ANY};
+  auto& mem = bench.mem();
+#else
+  const Cut cuts[] = {Cut::MID_BURST, Cut::MID_PACKET, Cut::MID_BURST, Cut::ANY};
+#endif
+  start_cut_traffic(bench, env);
+  int round = 0;
+  for (Cut cut : cuts) {
+    write = round % 2 == 1;
+#if defined(SPB_BUILD_OFFLOAD)
+    mem.traffic.valid_gap = bench.range(0, 30);
+    mem.traffic.ready_stall = cut == Cut::W_BEAT ? 80 : bench.range(0, 30);
+    mem.max_latency = bench.range(0, 20);
+#else
+    bench.source().traffic.valid_gap = bench.range(0, 40);
+    bench.sink().traffic.ready_stall = cut == Cut::MID_PACKET ? 80 : bench.range(0, 40);
+#endif
+    cut_jobs(bench, env, 8, 0x7000 + 0x100 * round);
+
+    // Run until a job has completed, then up to the chosen point
+    const uint64_t start = bench.cycle();
+    auto run_until = [&](const std::function<bool()>& reached, const char* what) {
+      while (!reached()) {
+        if (bench.cycle() - start > env.job_limit)
+          fail("harness: round %d did not reach %s within %llu cycles", round, what, (unsigned long long)env.job_limit);
+        bench.step();
+      }
+    };
+    run_until([&] { return env.sb.completed() >= 1; }, "a completed job");
+#if defined(SPB_BUILD_OFFLOAD)
+    if (cut == Cut::READ_DATA) mem.hold_reads(true);
+    if (cut == Cut::WRITE_RESPONSE) mem.hold_writes(true);
+#endif
+    switch (cut) {
+      case Cut::READ_DATA: run_until([&] { return reads_open > 0; }, cut_name(cut)); break;
+      case Cut::WRITE_RESPONSE: run_until([&] { return writes_open > 0; }, cut_name(cut)); break;
+      case Cut::W_BEAT: run_until([&] { return w_waiting; }, cut_name(cut)); break;
+      case Cut::MID_BURST: run_until([&] { return in_burst; }, cut_name(cut)); break;
+#if defined(SPB_BUILD_INLINE)
+      case Cut::MID_PACKET: run_until([&] { return bench.sink().mid_packet(); }, cut_name(cut)); break;
+#endif
+      default:
+        for (int i = bench.range(0, 2000); i > 0 && env.sb.outstanding() > 1; --i) bench.step();
+        break;
+    }
+    if (env.sb.empty()) fail("harness: round %d reached %s with no job in flight", round, cut_name(cut));
+    std::printf("round %d: reset with %s, %d of %d jobs completed, %d reads and %d writes open\n", round,
+                cut_name(cut), env.sb.completed(), env.sb.accepted(), reads_open, writes_open);
+
+    reset_mid_cycle(bench, env, bench.range(1, 6), [&] {
+#if defined(SPB_BUILD_OFFLOAD)
+      mem.hold_reads(false);
+      mem.hold_writes(false);
+      mem.traffic.ready_stall = 0;
+      mem.traffic.valid_gap = 0;
+#else
+      bench.source().traffic.valid_gap = 0;
+      bench.sink().traffic = Traffic();
+#endif
+    });
+    reads_open = writes_open = 0;
+    w_waiting = in_burst = false;
+    if (!bench.first_cycle_out_of_reset()) fail("harness: not in the first cycle after reset");
+    first = bench.cycle();
+    seen_first = seen_second = false;
+    quiet = kOffload;
+    apb.start(write, write ? SPB_IRQ_ENABLE : SPB_ID, irq_enable, true);
+#if defined(SPB_BUILD_INLINE)
+    spb::Job probe;
+    probe.slot = bench.range(0, 7);
+    probe.tag = 0x1F00 + round;
+    probe.rv = bench.range(0, 3);
+    probe.harq = bench.range(0, 15);
+    probe.length = bench.range(1, 300);
+    probe.input.resize(size_t(probe.length));
+    for (auto& x : probe.input) x = uint8_t(bench.rand32());
+    env.send(probe);
+#endif
+
+    bench.step(3);
+    if (!seen_first || !seen_second) fail("harness: the first two cycles after reset were not observed");
+    if (apb.busy() || apb.last().error || apb.last().waits != 0 || apb.last().done_cycle != first + 1)
+      fail("APB %s of the first cycle after a cut reset: busy %d error %d waits %d, done at cycle %llu, cycle %llu "
+           "expected",
+           write ? "write" : "read", int(apb.busy()), int(apb.last().error), apb.last().waits,
+           (unsigned long long)apb.last().done_cycle, (unsigned long long)(first + 1));
+    if (!write && apb.last().rdata != SPB_ID_VALUE)
+      fail("APB read of ID in the first cycle after a cut reset returned 0x%08x", apb.last().rdata);
+    if (write && apb.rd(SPB_IRQ_ENABLE) != irq_enable)
+      fail("IRQ_ENABLE written in the first cycle after a cut reset reads 0x%08x, 0x%08x expected",
+           apb.rd(SPB_IRQ_ENABLE), irq_enable);
+    if (write) apb.wr(SPB_IRQ_ENABLE, 0);
+
+#if defined(SPB_BUILD_INLINE)
+    // The probe is the only job after the reset
+    env.drain(env.job_limit, "burst of the first cycle after a cut reset");
+    if (env.sb.completed() != 1 || env.sb.by_status[spb::ST_BAD_PROFILE] != 1)
+      fail("burst of the first cycle after a cut reset: %d jobs completed, %d BAD_PROFILE", env.sb.completed(),
+           env.sb.by_status[spb::ST_BAD_PROFILE]);
+#else
+    // Nothing moves on AXI while software sets up a ring
+    bench.step(bench.range(0, 200));
+    check_idle_registers(env, "after a cut reset");
+#endif
+    env.check_counters();
+
+    // Jobs run normally afterwards
+    start_cut_traffic(bench, env);
+    quiet = false;
+    cut_jobs(bench, env, 3, 0x7080 + 0x100 * round);
+    env.drain(env.job_limit, strf("jobs after the reset with %s", cut_name(cut)));
+    env.check_counters();
+    ++round;
+  }
 }

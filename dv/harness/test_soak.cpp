@@ -41,7 +41,20 @@ constexpr int kFlipPercent         = 10;     // events that commit the shadow un
 constexpr int kAgainPercent        = 25;     // events that commit the same slot again at once
 constexpr int kBadPercent          = 8;      // default of --bad-percent
 constexpr int kNotEncodablePercent = 5;
+constexpr int kTopUpPercent        = 80;     // commits that post frames just before and wait for one in flight
+constexpr int kPriorityPercent     = 25;     // events that give an Offload ring a new priority
+constexpr int kPageWords           = 256;
 constexpr uint64_t kCyclesPerFrame = 6000;   // watchdog allowance
+
+// Codes drawn for a full rewrite, in percent of the draws
+struct Code {
+  const char* name;
+  int percent;
+};
+constexpr Code kCodes[] = {
+    {"small64", 20},  {"rate56", 10},   {"testcode", 20},
+    {"short256", 15}, {"small256", 20}, {"gf256_n512", 15},
+};
 
 enum class Rewrite { FULL, DECODE, COEF, FLIP };
 
@@ -59,6 +72,8 @@ struct Stats {
   int refused_writes = 0;
   int commits_with_queued = 0;
   int commits_with_in_flight = 0;
+  int commits_by_pages[3] = {};   // one page, two to five, six or more
+  int priority_changes = 0;
   int repeat_commits = 0;
   int releases = 0;
   uint64_t max_accept_lag = 0;
@@ -83,6 +98,10 @@ class Soak {
   ~Soak() {
     profile_monitor().on_accept = nullptr;
     profile_monitor().on_release = nullptr;
+#if defined(SPB_BUILD_OFFLOAD)
+    bench_.mem().on_read_done = nullptr;
+    bench_.mem().read_gate = nullptr;
+#endif
   }
 
   void run();
@@ -102,6 +121,7 @@ class Soak {
   void note_shadow_free(int s, uint64_t cycle);
 
   spb::Profile pick_profile(bool allow_bad);
+  void pick_decode(spb::Profile& prof);
   void write_shadow(int s, Rewrite kind);
   ApbResult slot_write(int s, uint32_t offset, uint32_t data);
   void validate(int s);
@@ -109,7 +129,6 @@ class Soak {
   void check_slot(int s, const std::string& when, bool held);
   void check_shadow_free(const std::string& when);
   void wait_shadow_free(int s);
-  void wait_all_accepted();
   void drain(const std::string& what);
   void reconfigure();
   void reconfigure_slot(int s, bool allow_hold);
@@ -117,6 +136,10 @@ class Soak {
 
   spb::Job make_frame(int s, int tag, bool allow_encode = true);
   void send_frame(int slot = -1);
+  JobBuffers post_frame(const spb::Job& job, int r);
+  void on_read(uint64_t addr, int beats);
+  int queued() const;
+  void top_up();
   void pace();
   void report();
 
@@ -134,10 +157,25 @@ class Soak {
   int tag_base_ = 0;
   int queue_depth_ = 2;
 
-  // Offload jobs posted and not yet accepted, in ring order
-  std::deque<Env::Posted> posted_;
+  // Offload jobs posted per ring with their submission index, and jobs
+  // whose descriptor fetch has completed, in fetch order. The profile
+  // manager takes jobs in fetch order, which the sequence numbers of the
+  // completion records confirm.
+  struct Submitted {
+    Env::Posted posted;
+    uint32_t index = 0;
+  };
+  std::deque<Submitted> posted_[kRings];
+  std::deque<Env::Posted> fetched_;
   int posted_count_ = 0;
   int monitor_accepts_ = 0;
+
+  // Offload held job: its input read data waits while holding_ is set
+  bool holding_ = false;
+  int held_tag_ = -1;
+  bool held_accepted_ = false;
+  uint64_t held_lo_ = 0;
+  uint64_t held_hi_ = 0;
 
   // Per copy {slot, copy bit}: releases and completions since reset, and the
   // accept (+1) and release (-1) events of the latest clock edges
@@ -164,6 +202,15 @@ void Soak::shape_traffic() {
   bench_.mem().traffic.valid_gap = pick();
   bench_.mem().traffic.ready_stall = pick();
   bench_.mem().max_latency = bench_.range(0, 30);
+  if (bench_.chance(kPriorityPercent)) {
+    const int r = bench_.range(0, kRings - 1);
+    Ring& g = env_.ring[r];
+    if (g.enabled) {
+      g.priority = bench_.range(0, 3);
+      apb_.wr(reg::ring(r, SPB_RING_CTRL), SPB_RING_CTRL_ENABLE | SPB_SET(SPB_RING_CTRL_PRIORITY, g.priority));
+      ++stats_.priority_changes;
+    }
+  }
 #else
   bench_.source().traffic.valid_gap = pick();
   bench_.sink().traffic.ready_stall = pick();
@@ -217,17 +264,18 @@ void Soak::wait_for(Cond cond, const std::string& what) {
 void Soak::on_monitor_accept(int slot, int copy) {
   const int index = monitor_accepts_++;
 #if defined(SPB_BUILD_OFFLOAD)
-  if (posted_.empty()) fail("profile manager accepted a job on slot %d with none posted", slot);
-  const Env::Posted posted = posted_.front();
-  posted_.pop_front();
+  if (fetched_.empty()) fail("profile manager accepted a job on slot %d with no descriptor fetched", slot);
+  const Env::Posted posted = fetched_.front();
+  fetched_.pop_front();
   if (posted.job.slot != slot)
-    fail("job %d (tag 0x%04x) names slot %d, the profile manager accepted it on slot %d", index, posted.job.tag,
-         posted.job.slot, slot);
+    fail("job %d (tag 0x%04x, ring %d) names slot %d, the profile manager accepted it on slot %d", index,
+         posted.job.tag, posted.ring, posted.job.slot, slot);
   const spb::CopyView view = env_.slot[slot].accept();
   env_.accept_posted(posted, view);
+  if (holding_ && posted.job.tag == held_tag_) held_accepted_ = true;
   if (trace_)
-    std::printf("cycle %llu: accept tag 0x%04x slot %d copy %d gen %d\n", (unsigned long long)bench_.cycle(),
-                posted.job.tag, slot, view.copy, view.gen);
+    std::printf("cycle %llu: accept tag 0x%04x ring %d slot %d copy %d gen %d\n", (unsigned long long)bench_.cycle(),
+                posted.job.tag, posted.ring, slot, view.copy, view.gen);
 #else
   const Expected* e = nullptr;
   for (size_t i = 0; (e = env_.sb.at(0, i)) != nullptr; ++i)
@@ -307,14 +355,14 @@ void Soak::note_shadow_free(int s, uint64_t cycle) {
 // Profiles
 // -----------------------------------------------------------------------------
 spb::Profile Soak::pick_profile(bool allow_bad) {
-  // Half the codes are GF(64), half GF(256)
-  spb::Profile prof = case_profile(bench_.chance(50) ? "small64" : bench_.chance(50) ? "short256" : "small256");
+  // Half the codes are GF(64), half GF(256), of one to twelve pages
+  int draw = bench_.range(0, 99);
+  const Code* code = kCodes;
+  while (draw >= code->percent) draw -= (code++)->percent;
+  spb::Profile prof = case_profile(code->name);
 
   // Decoder settings differ between commits of one code
-  prof.nm = bench_.chance(80) ? 8 : 12;
-  prof.budget = bench_.range(prof.nm, 2 * prof.nm);
-  prof.offset = bench_.range(0, 6);
-  prof.iter_limit = bench_.range(3, 12);
+  pick_decode(prof);
   if (bench_.chance(kNotEncodablePercent)) prof.encodable = false;
 
   // A coefficient of zero fails rule COEF
@@ -323,6 +371,16 @@ spb::Profile Soak::pick_profile(bool allow_bad) {
     prof.entry[e] &= ~(0xFFu << 10);
   }
   return prof;
+}
+
+// n_m above 16 doubles the message words of a frame (Microarchitecture,
+// Section 2.1), so one code changes its page count between commits
+void Soak::pick_decode(spb::Profile& prof) {
+  static const int nm[] = {8, 8, 8, 12, 12, 16, 16, 24, 32};
+  prof.nm = nm[bench_.range(0, int(sizeof nm / sizeof nm[0]) - 1)];
+  prof.budget = bench_.range(prof.nm, 2 * prof.nm);
+  prof.offset = bench_.range(0, 6);
+  prof.iter_limit = bench_.range(3, 12);
 }
 
 void Soak::write_shadow(int s, Rewrite kind) {
@@ -339,10 +397,7 @@ void Soak::write_shadow(int s, Rewrite kind) {
     }
     case Rewrite::DECODE: {
       spb::Profile prof = model.profile(copy);
-      prof.nm = bench_.chance(80) ? 8 : 12;
-      prof.budget = bench_.range(prof.nm, 2 * prof.nm);
-      prof.offset = bench_.range(0, 6);
-      prof.iter_limit = bench_.range(3, 12);
+      pick_decode(prof);
       env_.slot_write(s, SPB_SLOT_DECODE, spb::header_regs(prof)[spb::HDR_DECODE]);
       break;
     }
@@ -400,12 +455,9 @@ void Soak::commit(int s, bool refused) {
     fail("harness: COMMIT of slot %d %s expected, the model %s it", s, refused ? "refusal" : "acceptance",
          model_refuses ? "refuses" : "accepts");
 
-#if defined(SPB_BUILD_OFFLOAD)
-  const size_t queued = posted_.size();
-#else
-  const size_t queued = bench_.source().queued();
-#endif
-  const size_t in_flight = env_.sb.outstanding();
+  // A held job is left out of the jobs in flight
+  const size_t queued = size_t(this->queued());
+  const size_t in_flight = env_.sb.outstanding() - (holding_ ? 1 : 0);
   const ApbResult got = apb_.write(reg::slot(s, SPB_SLOT_CMD), SPB_SLOT_CMD_COMMIT, refused ? Resp::ERR : Resp::OK);
   model.write(SPB_SLOT_CMD, SPB_SLOT_CMD_COMMIT);
   if (model.take_shadow_free()) note_shadow_free(s, got.done_cycle);
@@ -425,11 +477,16 @@ void Soak::commit(int s, bool refused) {
                 model.profile(active).n, queued, in_flight);
   if (model.state(active) == spb::SHADOW_BAD) {
     ++stats_.bad_commits;
-  } else if (model.profile(active).m == 8) {
-    ++stats_.gf256_commits;
-  } else {
-    ++stats_.gf64_commits;
+    return;
   }
+  const spb::Profile& prof = model.profile(active);
+  if (prof.m == 8)
+    ++stats_.gf256_commits;
+  else
+    ++stats_.gf64_commits;
+  const int words = (prof.n + prof.edges) * (prof.nm > 16 ? 2 : 1);
+  const int pages = (words + kPageWords - 1) / kPageWords;
+  ++stats_.commits_by_pages[pages == 1 ? 0 : pages < 6 ? 1 : 2];
 }
 
 // STATUS and REFCNT as the model has them at the edge of each read
@@ -524,27 +581,13 @@ void Soak::wait_shadow_free(int s) {
   if (waited) ++stats_.shadow_waits;
 }
 
-// Software sees a job accepted in ACCEPTED; the profile manager has taken it
-// by then
-void Soak::wait_all_accepted() {
-  if (!kOffload) return;
-  const uint64_t start = bench_.cycle();
-  while (apb_.rd(SPB_ACCEPTED) != uint32_t(posted_count_)) {
-    service();
-    if (bench_.cycle() - start > env_.job_limit)
-      fail("ACCEPTED stays at %u of %d posted jobs for %llu cycles", apb_.rd(SPB_ACCEPTED), posted_count_,
-           (unsigned long long)env_.job_limit);
-  }
-  if (!posted_.empty()) fail("ACCEPTED counts %d jobs, the profile manager took %d", posted_count_, monitor_accepts_);
-}
-
 void Soak::drain(const std::string& what) {
   wait_for(
       [&] {
 #if defined(SPB_BUILD_INLINE)
         if (!bench_.source().idle()) return false;
 #endif
-        return posted_.empty() && env_.sb.empty();
+        return queued() == 0 && env_.sb.empty();
       },
       what);
   service();
@@ -595,6 +638,7 @@ void Soak::reconfigure_slot(int s, bool allow_hold) {
   if (allow_hold && active_good && bench_.chance(kHeldPercent)) {
     hold_and_commit(s);
   } else {
+    if (bench_.chance(kTopUpPercent)) top_up();
     commit(s, false);
     check_slot(s, strf("slot %d after COMMIT", s), false);
   }
@@ -607,6 +651,7 @@ void Soak::hold_and_commit(int s) {
   spb::SlotModel& model = env_.slot[s];
   const int tag = (tag_base_ + stats_.frames) & 0xFFFF;
   const spb::Job job = make_frame(s, tag, false);
+  holding_ = true;
 
 #if defined(SPB_BUILD_INLINE)
   bool accepted = false;
@@ -622,17 +667,16 @@ void Soak::hold_and_commit(int s) {
   ++stats_.frames;
   wait_for([&] { return accepted; }, strf("held job tag 0x%04x", tag));
 #else
-  // Read data stops after the job's descriptor, so its input never arrives
-  drain("before a held job");
-  const Ring& g = env_.ring[0];
-  const uint64_t desc = g.sq_base + uint64_t(SPB_DESC_BYTES) * g.sq_tail;
-  bench_.mem().on_read_done = [this, desc](uint64_t addr, int, int) {
-    if (addr >= desc && addr < desc + SPB_DESC_BYTES) bench_.mem().hold_reads(true);
-  };
-  posted_.push_back(env_.post(job, 0));
-  ++posted_count_;
+  // Read data stops at the job's input, so the jobs ahead of it run on while
+  // the reads behind it wait. The gate is set once the descriptor is posted,
+  // many cycles before the input can be read.
+  held_tag_ = tag;
+  held_accepted_ = false;
+  const JobBuffers buf = post_frame(job, bench_.range(0, kRings - 1));
+  held_lo_ = buf.in & ~uint64_t(15);
+  held_hi_ = buf.in + std::max<uint64_t>(job.input.size(), 1);
   ++stats_.frames;
-  wait_all_accepted();
+  wait_for([&] { return held_accepted_; }, strf("held job tag 0x%04x accepted", tag));
 #endif
 
   commit(s, false);
@@ -660,10 +704,10 @@ void Soak::hold_and_commit(int s) {
 
 #if defined(SPB_BUILD_INLINE)
   bench_.source().stall(false);
-#else
-  bench_.mem().on_read_done = nullptr;
-  bench_.mem().hold_reads(false);
 #endif
+  holding_ = false;
+  held_tag_ = -1;
+  held_lo_ = held_hi_ = 0;
 }
 
 // -----------------------------------------------------------------------------
@@ -746,12 +790,59 @@ void Soak::send_frame(int slot) {
     std::printf("cycle %llu: post tag 0x%04x slot %d op %d rv %d harq %d new_data %d\n",
                 (unsigned long long)bench_.cycle(), tag, s, job.op, job.rv, job.harq, int(job.new_data));
 #if defined(SPB_BUILD_OFFLOAD)
-  posted_.push_back(env_.post(job, 0));
-  ++posted_count_;
+  post_frame(job, bench_.range(0, kRings - 1));
 #else
   env_.send(job, 0);
 #endif
   ++stats_.frames;
+}
+
+// Offload only. The submission index is taken before the descriptor is
+// written, because the post waits for room in a full ring.
+JobBuffers Soak::post_frame(const spb::Job& job, int r) {
+  Submitted entry;
+  entry.posted = env_.post(job, r);
+  entry.index = (env_.ring[r].sq_tail + env_.ring[r].sq_size() - 1) % env_.ring[r].sq_size();
+  posted_[r].push_back(entry);
+  ++posted_count_;
+  return entry.posted.buf;
+}
+
+// Descriptor fetches complete in the order the profile manager takes their
+// jobs. A fetch must read the oldest descriptor not yet fetched of its ring.
+void Soak::on_read(uint64_t addr, int beats) {
+  for (int r = 0; r < kRings; ++r) {
+    const Ring& g = env_.ring[r];
+    if (!g.enabled || addr < g.sq_base || addr >= g.sq_base + uint64_t(SPB_DESC_BYTES) * g.sq_size()) continue;
+    const int count = std::max(1, beats * 16 / SPB_DESC_BYTES);
+    for (int i = 0; i < count; ++i) {
+      const uint32_t index = uint32_t((addr - g.sq_base) / SPB_DESC_BYTES + uint64_t(i)) % g.sq_size();
+      if (posted_[r].empty()) fail("ring %d: descriptor %u fetched with none posted", r, index);
+      if (posted_[r].front().index != index)
+        fail("ring %d: descriptor %u fetched, the oldest one not fetched is %u", r, index, posted_[r].front().index);
+      fetched_.push_back(posted_[r].front().posted);
+      posted_[r].pop_front();
+    }
+    return;
+  }
+}
+
+// Jobs posted or sent and not yet accepted
+int Soak::queued() const {
+#if defined(SPB_BUILD_OFFLOAD)
+  int count = int(fetched_.size());
+  for (const auto& ring : posted_) count += int(ring.size());
+  return count;
+#else
+  return int(bench_.source().queued());
+#endif
+}
+
+// A few more frames, and the commit waits until one of the jobs is in flight
+void Soak::top_up() {
+  for (int i = bench_.range(1, 3); i > 0 && stats_.frames < frames_; --i) send_frame();
+  if (queued() > 0 || env_.sb.outstanding() > 0)
+    wait_for([&] { return env_.sb.outstanding() > 0; }, "a job in flight before COMMIT");
 }
 
 // -----------------------------------------------------------------------------
@@ -789,8 +880,15 @@ void Soak::run() {
   env_.clear_w1c();
   for (int s = 0; s < kSlots; ++s) free_clear_[s] = int64_t(apb_.last().done_cycle);
   irq_free_event_ = -1;
+
+  // The figures count from here, so the loading commits are left out
+  stats_ = Stats();
   env_.enable();
-  if (kOffload) env_.setup_ring(0, bench_.range(3, 5), bench_.range(2, 5), bench_.range(0, 3));
+#if defined(SPB_BUILD_OFFLOAD)
+  for (int r = 0; r < kRings; ++r) env_.setup_ring(r, bench_.range(3, 5), bench_.range(2, 5), bench_.range(0, 3));
+  bench_.mem().on_read_done = [this](uint64_t addr, int beats, int) { on_read(addr, beats); };
+  bench_.mem().read_gate = [this](uint64_t lo, uint64_t hi) { return holding_ && lo < held_hi_ && hi > held_lo_; };
+#endif
 
   // Frames with a reconfiguration every 20 to 80 of them
   int next_event = bench_.range(kEventGapMin, kEventGapMax);
@@ -817,13 +915,18 @@ void Soak::run() {
            completions_[copy]);
   if (env_.sb.completed() != stats_.frames)
     fail("%d frames posted, %d completions checked", stats_.frames, env_.sb.completed());
+
+  // Commits must meet traffic, not an idle block
+  if (2 * stats_.commits_with_in_flight < stats_.commits)
+    fail("%d of %d commits landed with a frame in flight, at least half expected", stats_.commits_with_in_flight,
+         stats_.commits);
 }
 
 void Soak::report() {
   const auto& n = env_.sb.by_status;
   std::printf("frames %d: converged %d failed %d aborted %d bad_profile %d, harq_erased %d\n", env_.sb.completed(),
               n[0], n[1], n[2], n[3], env_.sb.harq_erased);
-  std::printf("commits %d (%d over a held job, %d with jobs queued, %d with jobs in flight, %d GF(64), %d GF(256), "
+  std::printf("commits %d (%d over a held job, %d with jobs queued, %d with jobs in flight besides a held one, %d GF(64), %d GF(256), "
               "%d bad), refused accesses %d\n",
               stats_.commits, stats_.held_commits, stats_.commits_with_queued, stats_.commits_with_in_flight,
               stats_.gf64_commits, stats_.gf256_commits, stats_.bad_commits, stats_.refusals);
@@ -833,6 +936,15 @@ void Soak::report() {
               stats_.wait_modes[2], stats_.refused_writes, stats_.releases);
   std::printf("rewrites: full %d, decode settings %d, coefficients %d, unchanged %d\n", stats_.rewrites[0],
               stats_.rewrites[1], stats_.rewrites[2], stats_.rewrites[3]);
+  std::printf("good commits by message pages: 1 page %d, 2 to 5 pages %d, 6 to 12 pages %d\n",
+              stats_.commits_by_pages[0], stats_.commits_by_pages[1], stats_.commits_by_pages[2]);
+  if (kOffload) {
+    std::printf("ring priorities changed %d times, now", stats_.priority_changes);
+    for (int r = 0; r < kRings; ++r) std::printf(" %d", env_.ring[r].priority);
+    std::printf(", cycles %llu\n", (unsigned long long)bench_.cycle());
+  } else {
+    std::printf("cycles %llu\n", (unsigned long long)bench_.cycle());
+  }
   if (!kOffload)
     std::printf("profile manager acceptance up to %llu cycles after the header beat\n",
                 (unsigned long long)stats_.max_accept_lag);
