@@ -412,9 +412,17 @@ SPB_TEST(reset_cut_first_access, 6000000) {
     bench.source().traffic.valid_gap = bench.range(0, 40);
     bench.sink().traffic.ready_stall = cut == Cut::MID_PACKET ? 80 : bench.range(0, 40);
 #endif
+    const int done_before = env.sb.completed();
     cut_jobs(bench, env, 8, 0x7000 + 0x100 * round);
 
-    // Run until a job has completed, then up to the chosen point
+    // Run until a job of this round has completed, then up to the chosen point
+    auto jobs_left = [&] {
+#if defined(SPB_BUILD_INLINE)
+      return int(env.sb.outstanding() + bench.source().queued());
+#else
+      return int(env.sb.outstanding());
+#endif
+    };
     const uint64_t start = bench.cycle();
     auto run_until = [&](const std::function<bool()>& reached, const char* what) {
       while (!reached()) {
@@ -423,7 +431,7 @@ SPB_TEST(reset_cut_first_access, 6000000) {
         bench.step();
       }
     };
-    run_until([&] { return env.sb.completed() >= 1; }, "a completed job");
+    run_until([&] { return env.sb.completed() > done_before; }, "a completed job");
 #if defined(SPB_BUILD_OFFLOAD)
     if (cut == Cut::READ_DATA) mem.hold_reads(true);
     if (cut == Cut::WRITE_RESPONSE) mem.hold_writes(true);
@@ -437,12 +445,14 @@ SPB_TEST(reset_cut_first_access, 6000000) {
       case Cut::MID_PACKET: run_until([&] { return bench.sink().mid_packet(); }, cut_name(cut)); break;
 #endif
       default:
-        for (int i = bench.range(0, 2000); i > 0 && env.sb.outstanding() > 1; --i) bench.step();
+        for (int i = bench.range(0, 2000); i > 0 && jobs_left() > 1; --i) bench.step();
         break;
     }
-    if (env.sb.empty()) fail("harness: round %d reached %s with no job in flight", round, cut_name(cut));
-    std::printf("round %d: reset with %s, %d of %d jobs completed, %d reads and %d writes open\n", round,
-                cut_name(cut), env.sb.completed(), env.sb.accepted(), reads_open, writes_open);
+    if (jobs_left() == 0) fail("harness: round %d reached %s with no job in flight", round, cut_name(cut));
+    std::printf("round %d: reset with %s, %d of the round's jobs completed", round, cut_name(cut),
+                env.sb.completed() - done_before);
+    if (kOffload) std::printf(", %d reads and %d writes open", reads_open, writes_open);
+    std::printf("\n");
 
     reset_mid_cycle(bench, env, bench.range(1, 6), [&] {
 #if defined(SPB_BUILD_OFFLOAD)
@@ -463,6 +473,7 @@ SPB_TEST(reset_cut_first_access, 6000000) {
     quiet = kOffload;
     apb.start(write, write ? SPB_IRQ_ENABLE : SPB_ID, irq_enable, true);
 #if defined(SPB_BUILD_INLINE)
+    const auto before = env.sb.by_status;
     spb::Job probe;
     probe.slot = bench.range(0, 7);
     probe.tag = 0x1F00 + round;
@@ -491,9 +502,12 @@ SPB_TEST(reset_cut_first_access, 6000000) {
 #if defined(SPB_BUILD_INLINE)
     // The probe is the only job after the reset
     env.drain(env.job_limit, "burst of the first cycle after a cut reset");
-    if (env.sb.completed() != 1 || env.sb.by_status[spb::ST_BAD_PROFILE] != 1)
-      fail("burst of the first cycle after a cut reset: %d jobs completed, %d BAD_PROFILE", env.sb.completed(),
-           env.sb.by_status[spb::ST_BAD_PROFILE]);
+    const int bad = env.sb.by_status[spb::ST_BAD_PROFILE] - before[spb::ST_BAD_PROFILE];
+    if (env.sb.completed() != 1 || bad != 1)
+      fail("burst of the first cycle after a cut reset: %d jobs completed, %d BAD_PROFILE (converged %d failed %d "
+           "aborted %d)",
+           env.sb.completed(), bad, env.sb.by_status[0] - before[0], env.sb.by_status[1] - before[1],
+           env.sb.by_status[2] - before[2]);
 #else
     // Nothing moves on AXI while software sets up a ring
     bench.step(bench.range(0, 200));
