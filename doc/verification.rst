@@ -168,9 +168,9 @@ The invariants of the statement of work and their checks are listed below.
    * - Every accepted job completes exactly once, in order per queue, with a status
      - Interface Specification, Sections 4.2 and 5.2
      - The scoreboard fails on a record or packet with no job outstanding and on any
-       job left at the end, and ACCEPTED and COMPLETED are compared. soak and soak_bad
-       run 200 and 100 frames with commits. ring_cq.sby, inline_seq.sby and
-       out_packet.sby prove it at small sizes in make formal
+       job left at the end, and ACCEPTED and COMPLETED are compared. soak runs 150
+       (Offload) and 100 (Inline) frames with commits, and soak_bad 100. ring_cq.sby,
+       inline_seq.sby and out_packet.sby prove it at small sizes in make formal
      - passes
 
 4. Units
@@ -340,10 +340,22 @@ The corner cases of the statement of work and the reset rules are listed below.
        Offload job is tested only after its status is fixed
      - passes
    * - No port accepts a transfer while in reset
-     - reset_first_cycle (both tops)
+     - reset_first_cycle, and reset_cut_first_access with reset asserted while
+       transfers are open (both tops)
      - passes
-   * - Reset in mid-traffic, and an access in the first cycle after reset
-     - reset_traffic, reset_first_access (both tops), pm_reset_mid_validation
+   * - Reset in mid-traffic returns every register, ring and counter to its reset value,
+       and jobs run normally afterwards
+     - reset_traffic (both tops), pm_reset_mid_validation
+     - passes
+   * - An access in the first cycle after reset, on an idle block and after a reset that
+       cut traffic
+     - reset_first_access and reset_cut_first_access (both tops). The cut lands with
+       reads waiting for data, writes waiting for their responses or a W beat offered
+       (Offload), with a burst or an output packet in mid-transfer (Inline), and at a
+       random point. An APB setup phase in the first cycle must complete in the second
+       without wait states, an Inline header beat offered from the first cycle must be
+       taken in the second and end as BAD_PROFILE, and Offload must hold RREADY and
+       BREADY high and issue no request until the next doorbell
      - passes
    * - Block reset without cutting an AXI transfer (CTRL.ENABLE and STATUS.IDLE)
      - dma_idle_offload
