@@ -299,11 +299,17 @@ The four targets of the statement of work are given below with their limits.
        are printed without a limit
    * - 10,000 frames with random commits every 20 to 80 frames, none lost, duplicated or
        mismatched
-     - make soak (soak_offload and soak_inline at 10,000 frames). The soak tests run 200
-       and 100 frames in make test
-     - 5,000 frames per build passed on this release's RTL, 10,000 per build on the RTL
-       before the page table
-     - outside CI. The soak codes are short (N of 16 to 32) with n_m 8 or 12
+     - make soak (soak_offload and soak_inline at 10,000 frames). soak_offload runs 150
+       frames, soak_inline 100 and soak_bad 100 in make test. The soak commits codes of
+       one to twelve message pages (small64, rate56, testcode, short256, small256 and
+       gf256_n512 at n_m 8 to 32), posts Offload jobs on all four rings and changes
+       their priorities, and fails when fewer than half of its commits land with a frame
+       in flight besides a held job
+     - With the multi-page codes, 1,000 frames passed on Offload (make soak
+       SOAK_FRAMES=1000, 634,150 cycles, 21 commits of which 20 landed with frames in
+       flight and 6 had two to twelve pages). 5,000 frames per build passed on this
+       release's RTL with the short codes alone
+     - outside CI. 10,000 frames with the multi-page codes were not run
    * - Fixed-point model within 0.4 dB of floating-point q-ary BP at FER 10^-2, BPSK over
        AWGN, 5,000 frames per point
      - make accuracy. accuracy_quick runs one point of 300 frames in make test
