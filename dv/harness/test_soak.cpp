@@ -917,6 +917,7 @@ void Soak::run() {
     fail("%d frames posted, %d completions checked", stats_.frames, env_.sb.completed());
 
   // Commits must meet traffic, not an idle block
+  if (stats_.commits == 0) fail("no commit under traffic in %d frames", stats_.frames);
   if (2 * stats_.commits_with_in_flight < stats_.commits)
     fail("%d of %d commits landed with a frame in flight, at least half expected", stats_.commits_with_in_flight,
          stats_.commits);
