@@ -172,9 +172,9 @@ The invariants of the statement of work and their checks are listed below.
    * - Every accepted job completes exactly once, in order per queue, with a status
      - Interface Specification, Sections 4.2 and 5.2
      - The scoreboard fails on a record or packet with no job outstanding and on any
-       job left at the end, and ACCEPTED and COMPLETED are compared. soak and soak_bad
-       run 200 and 100 frames with commits. ring_cq.sby, inline_seq.sby and
-       out_packet.sby prove it at small sizes in make formal
+       job left at the end, and ACCEPTED and COMPLETED are compared. soak runs 150
+       (Offload) and 100 (Inline) frames with commits, and soak_bad 100. ring_cq.sby,
+       inline_seq.sby and out_packet.sby prove it at small sizes in make formal
      - passes
 
 4. Units
@@ -308,11 +308,18 @@ The four targets of the statement of work are given below with their limits.
        are printed without a limit
    * - 10,000 frames with random commits every 20 to 80 frames, none lost, duplicated or
        mismatched
-     - make soak (soak_offload and soak_inline at 10,000 frames). The soak tests run 200
-       and 100 frames in make test
-     - 5,000 frames per build passed on this release's RTL, 10,000 per build on the RTL
-       before the page table
-     - outside CI. The soak codes are short (N of 16 to 32) with n_m 8 or 12
+     - make soak (soak_offload and soak_inline at 10,000 frames). soak_offload runs 150
+       frames, soak_inline 100 and soak_bad 100 in make test. The soak commits codes of
+       one to twelve message pages (small64, rate56, testcode, short256, small256 and
+       gf256_n512 at n_m 8 to 32), posts Offload jobs on all four rings and changes
+       their priorities, and fails when fewer than half of its commits land with a frame
+       in flight besides a held job
+     - With the multi-page codes, 1,000 frames per build passed (make soak
+       SOAK_FRAMES=1000): Offload 634,150 cycles, 21 commits, 20 of them with frames in
+       flight and 6 of two to twelve pages; Inline 724,311 cycles, 22 commits, all with
+       frames in flight and 2 of two to five pages. 5,000 frames per build passed on
+       this release's RTL with the short codes alone
+     - outside CI. 10,000 frames with the multi-page codes were not run
    * - Fixed-point model within 0.4 dB of floating-point q-ary BP at FER 10^-2, BPSK over
        AWGN, 5,000 frames per point
      - make accuracy. accuracy_quick runs one point of 300 frames in make test
@@ -349,10 +356,22 @@ The corner cases of the statement of work and the reset rules are listed below.
        ring_abort in the unit testbenches
      - listed miss. abort_wb_data_offload fails
    * - No port accepts a transfer while in reset
-     - reset_first_cycle (both tops)
+     - reset_first_cycle, and reset_cut_first_access with reset asserted while
+       transfers are open (both tops)
      - passes
-   * - Reset in mid-traffic, and an access in the first cycle after reset
-     - reset_traffic, reset_first_access (both tops), pm_reset_mid_validation
+   * - Reset in mid-traffic returns every register, ring and counter to its reset value,
+       and jobs run normally afterwards
+     - reset_traffic (both tops), pm_reset_mid_validation
+     - passes
+   * - An access in the first cycle after reset, on an idle block and after a reset that
+       cut traffic
+     - reset_first_access and reset_cut_first_access (both tops). The cut lands with
+       reads waiting for data, writes waiting for their responses or a W beat offered
+       (Offload), with a burst or an output packet in mid-transfer (Inline), and at a
+       random point. An APB setup phase in the first cycle must complete in the second
+       without wait states, an Inline header beat offered from the first cycle must be
+       taken in the second and end as BAD_PROFILE, and Offload must hold RREADY and
+       BREADY high and issue no request until the next doorbell
      - passes
    * - Block reset without cutting an AXI transfer (CTRL.ENABLE and STATUS.IDLE)
      - dma_idle_offload, status_idle_fetch_offload (STATUS read in every cycle the APB
