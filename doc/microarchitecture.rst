@@ -99,22 +99,110 @@ page table of 8 frames by 32 entries of 5 bits, at the input queue of every requ
 The bank bits lie below the page, so translation leaves the bank unchanged, and a
 queued request keeps its physical page even if the table changes behind it.
 
+The pages of a frame form two groups. The channel group runs from page E.w / 256
+(rounded down) of the frame to its last page and holds every channel message. The C2V
+group holds the pages below the first channel page and is empty when the C2V messages
+end within page 0. The page on which the channel messages begin belongs to the channel
+group even though its lower words hold C2V messages, so the two groups together take
+exactly the pages of the frame and no address changes. The former writes only channel
+messages, and only a frame in a decoding slot reads or writes C2V messages. A frame
+therefore stages once its channel group is mapped and enters a decoding slot once its
+C2V group is mapped as well.
+
+The groups of the profiles that set the memory size are listed below. The test code has
+w = 1 and every other profile w = 2.
+
+==========================================  =====  =======  =============  =========
+Profile                                     E      Pages    Channel group  C2V group
+==========================================  =====  =======  =============  =========
+Test code, GF(64), N = 256, n_m = 16        512    3        1 (page 2)     2
+GF(256), N = 512, n_m = 32, weight 2        1,024  12       4 (8 to 11)    8
+GF(64), N = 682, n_m = 24, weight 2         1,364  16       6 (10 to 15)   10
+GF(256), N = 512, n_m = 32, weight 4        2,048  20       4 (16 to 19)   16
+GF(64), N = 682, n_m = 32, weight 4         2,728  27       6 (21 to 26)   21
+==========================================  =====  =======  =============  =========
+
 The page allocator (``spb_page_alloc``) keeps a free-page map and the owning frame of
-every page. The frame at the head of the staging order takes the lowest free page, one
-page per cycle, and writes it into the page table as its next page of the frame. It
-keeps the pages it holds while it waits for more, and it can stage in the second cycle
-after it has taken its last page, once the table write of that page has landed. A frame
-therefore stages as soon as the free pages number at least its page count, whatever
-their placement. A frame returns its pages when it finishes decoding or is aborted
-before it decodes. Every page whose owner is that frame goes back to the map in one
-cycle, frames one per cycle and in any order. Two frames whose pages add up to more
-than 32 never hold pages at the same time.
+every page. It serves one group at a time in job order, the channel group of a frame
+and then its C2V group, before the channel group of the next frame. For the group it
+serves it takes the lowest free page, one page per cycle, writes it into the page table
+at the next page index of the group, and keeps the pages it holds while it waits for
+more. The frame can stage in the second cycle after it has taken the last page of its
+channel group, once the table write of that page has landed. The allocator moves to the
+C2V group when the former takes the frame, and marks the frame mapped in the second
+cycle after the last page of that group. A frame with an empty C2V group is mapped when
+it stages. A staged frame takes a decoding slot, free or sealed, only once it is mapped.
+
+The allocator and the frame table exchange the signals below. Every other unit keeps
+its ports, because the message addresses do not change.
+
+==================  =========  ==========================================================
+Signal              Direction  Use
+==================  =========  ==========================================================
+req_first           to alloc   First page of the channel group, bits 12:8 of chan_base
+req_pages           to alloc   Pages of the frame, the end of the channel group
+grant_valid/take    both       Channel group mapped, former takes the frame
+c2v_busy            to table   C2V group in service, with its frame in c2v_frame
+c2v_drop            to alloc   Withdraws the C2V group of an aborted or returning frame
+c2v_done            to table   C2V group mapped, sets the frame's mapped mark
+==================  =========  ==========================================================
+
+No group is passed over, and every group is served. While a group waits no page is
+free, because the allocator takes each free page for it at once, so a later group could
+not be served in its place. The frames ahead of the waiting one in job order finish
+decoding without it and return their pages, and no frame needs more than 27 pages. Apart
+from aborted frames waiting to return their pages, at most one frame holds part of a
+group.
+
+A frame returns its pages when it finishes decoding or is aborted before it decodes.
+Every page whose owner is that frame goes back to the map in one cycle, frames one per
+cycle and in any order. The allocator withdraws the C2V group of a frame as soon as the
+frame is aborted or its pages are marked for return, and moves to the channel group of
+the next frame. The frame table sends the return of a frame's pages only in a cycle in
+which the allocator is not serving that frame, so a page taken in the last cycle of the
+group is in the owner map when the owners are compared. An aborted frame that holds
+only its channel group still stages, so that its input is taken to the end, and then
+leaves the ready queue without a slot, as every aborted frame does.
+
+Reset clears the free-page map, the allocator's group and count, the mapped marks and
+every frame state, so staging begins again with all 32 pages free. The page table is not
+reset. Every entry that a requester reads is written after the reset, because a frame
+stages only after its channel group is written and decodes only after its C2V group is
+written.
+
+The table below gives, for two frames decoding together, how a next frame of each
+profile proceeds. A next frame "maps" when both of its groups fit into the free pages,
+so it takes a slot as soon as one is free. It "stages" when only its channel group fits,
+so it stages beside the pair and maps once a frame of the pair has returned enough
+pages. It "waits" when its channel group does not fit, so it stages only after a frame
+of the pair has finished decoding.
+
+===================  =====  ====  =========  ========  ========  ========  ========
+Frames decoding      Pages  Free  Test code  12 pages  16 pages  20 pages  27 pages
+===================  =====  ====  =========  ========  ========  ========  ========
+Test code, test      6      26    maps       maps      maps      maps      stages
+Test code, 12        15     17    maps       maps      maps      stages    stages
+Test code, 16        19     13    maps       maps      stages    stages    stages
+Test code, 20        23     9     maps       stages    stages    stages    stages
+Test code, 27        30     2     stages     waits     waits     waits     waits
+12, 12               24     8     maps       stages    stages    stages    stages
+12, 16               28     4     maps       stages    waits     stages    waits
+12, 20               32     0     waits      waits     waits     waits     waits
+16, 16               32     0     waits      waits     waits     waits     waits
+===================  =====  ====  =========  ========  ========  ========  ========
+
+The pairs 16 and 20, 12 and 27, 16 and 27, 20 and 20, 20 and 27, and 27 and 27 exceed
+32 pages and never decode together (Design Review, R14). A frame that stages beside a
+pair can still need pages from both frames of the pair, for example the 27-page frame
+beside a test-code frame and a 12-page frame, which maps only after the 12-page frame
+has finished.
 
 2.2 Staging
 -----------
 
-When a job reaches the core, the scheduler allocates a frame identifier and its pages
-(waiting while fewer pages are free than the frame needs), and starts the former. The former
+When a job reaches the core, the scheduler allocates a frame identifier, maps the
+frame's channel group (Section 2.1) and starts the former, while the C2V group is mapped
+in the background. The former
 builds the log and antilog tables of the frame's polynomial in q - 1 cycles while it
 already takes the combined LLR stream, then sends the frame's inverse table as
 (a, inverse) pairs in ascending order of a. It turns the LLR stream into channel
@@ -123,8 +211,8 @@ hard bits, the half costs and the sorted half lists of one half symbol per cycle
 it delivers a symbol every two cycles, which is about the rate at which the lanes take
 them at n_m = 16. Each lane runs the pop-push sorter. It writes each channel message to
 the message memory and entry 0's symbol to the frame's decision buffer as the initial
-decision. A staged frame enters a decoding slot as soon as one is free or sealed
-(Section 2.4).
+decision. A staged frame enters a decoding slot as soon as it is mapped and a slot is
+free or sealed (Section 2.4).
 
 2.3 Layer pipeline
 ------------------
