@@ -47,6 +47,7 @@ module spb_frame_table
   output logic        [NUM_DEC_SLOTS-1:0]              slot_busy,
   output logic        [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
   output logic        [NUM_DEC_SLOTS-1:0]              slot_abort,
+  output logic        [NUM_DEC_SLOTS-1:0]              slot_mapped,
   input  logic        [NUM_DEC_SLOTS-1:0]              slot_open,
   output logic        [NUM_DEC_SLOTS-1:0]              slot_old_busy,
   output logic        [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame,
@@ -90,13 +91,11 @@ module spb_frame_table
   localparam logic [MSG_AW:0] PAGE_ROUND = (MSG_AW + 1)'(MSG_PAGE_WORDS - 1);
   localparam int PAGE_SHIFT = $clog2(MSG_PAGE_WORDS);
 
-  typedef enum logic [2:0] {
-    FR_FREE   = 3'd0,
-    FR_WAIT   = 3'd1,
-    FR_STAGE  = 3'd2,
-    FR_READY  = 3'd3,
-    FR_DECODE = 3'd4,
-    FR_DONE   = 3'd5
+  typedef enum logic [1:0] {
+    FR_FREE   = 2'd0,
+    FR_LIVE   = 2'd1,
+    FR_DECODE = 2'd2,
+    FR_DONE   = 2'd3
   } frame_state_e;
 
   // ---------------------------------------------------------------------------
@@ -105,6 +104,8 @@ module spb_frame_table
   frame_state_e    [NUM_FRAMES-1:0]                 state_q;
   spb_frame_info_t [NUM_FRAMES-1:0]                 info_q;
   logic            [NUM_FRAMES-1:0][PAGE_CNT_W-1:0] pages_q;
+  logic            [NUM_FRAMES-1:0][PAGE_CNT_W-1:0] chan_pages_q;
+  logic            [NUM_FRAMES-1:0]                 mapped_q;
   spb_status_e     [NUM_FRAMES-1:0]                 status_q;
   logic            [NUM_FRAMES-1:0][ITER_W-1:0]     iters_q;
   spb_cause_e      [NUM_FRAMES-1:0]                 cause_q;
@@ -144,6 +145,12 @@ module spb_frame_table
   logic                   stage_fire;
   logic                   alloc_ready;
   logic [NUM_FRAMES-1:0]  page_pick;
+  logic [NUM_FRAMES-1:0]  page_hold;
+  logic                   c2v_busy;
+  logic [FRAME_W-1:0]     c2v_frame;
+  logic                   c2v_drop;
+  logic                   c2v_done_valid;
+  logic [FRAME_W-1:0]     c2v_done_frame;
   logic                   page_free_valid;
   logic [FRAME_W-1:0]     page_free_frame;
   logic                   stage_queue_ready;
@@ -246,20 +253,31 @@ module spb_frame_table
   );
 
   spb_page_alloc u_pages (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req_valid  (stage_head_valid),
-    .req_frame  (stage_head),
-    .req_pages  (pages_q[stage_head]),
-    .grant_valid(alloc_ready),
-    .grant_take (stage_fire),
-    .free_valid (page_free_valid),
-    .free_frame (page_free_frame),
-    .map_valid  (map_valid),
-    .map_frame  (map_frame),
-    .map_index  (map_index),
-    .map_page   (map_page)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req_valid     (stage_head_valid),
+    .req_frame     (stage_head),
+    .req_first     (MSG_PAGE_W'(pages_q[stage_head] - chan_pages_q[stage_head])),
+    .req_pages     (pages_q[stage_head]),
+    .grant_valid   (alloc_ready),
+    .grant_take    (stage_fire),
+    .c2v_busy      (c2v_busy),
+    .c2v_frame     (c2v_frame),
+    .c2v_drop      (c2v_drop),
+    .c2v_done_valid(c2v_done_valid),
+    .c2v_done_frame(c2v_done_frame),
+    .free_valid    (page_free_valid),
+    .free_frame    (page_free_frame),
+    .map_valid     (map_valid),
+    .map_frame     (map_frame),
+    .map_index     (map_index),
+    .map_page      (map_page)
   );
+
+  // The C2V group of a frame that returns its pages, or of an aborted frame
+  // that has not taken a slot, is withdrawn. An aborted frame in a slot keeps
+  // its group, because its staged layer must still issue before the slot seals.
+  assign c2v_drop = c2v_busy && (page_pend_q[c2v_frame] || (aborted_q[c2v_frame] && state_q[c2v_frame] != FR_DECODE));
 
   assign stage_valid = stage_head_valid && alloc_ready && input_queue_ready;
   assign stage_fire  = stage_valid && stage_ready;
@@ -377,9 +395,12 @@ module spb_frame_table
   assign slot_old_busy  = slot_old_busy_q;
   assign slot_old_frame = slot_old_frame_q;
 
+  // A frame can take a slot before its C2V group is mapped, and its first
+  // layer is held at issue until then
   always_comb begin
     for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-      slot_abort[s] = slot_busy_q[s] && aborted_q[slot_frame_q[s]];
+      slot_abort[s]  = slot_busy_q[s] && aborted_q[slot_frame_q[s]];
+      slot_mapped[s] = slot_busy_q[s] && mapped_q[slot_frame_q[s]];
     end
   end
 
@@ -387,13 +408,41 @@ module spb_frame_table
   // Frame state updates
   // ---------------------------------------------------------------------------
   logic [MSG_AW:0] job_words;
+  logic [MSG_AW:0] chan_words;
 
-  assign job_words = ((MSG_AW + 1)'(job_hdr.n) + (MSG_AW + 1)'(job_hdr.edges)) << (job_hdr.nm > NM_NARROW);
+  assign job_words  = ((MSG_AW + 1)'(job_hdr.n) + (MSG_AW + 1)'(job_hdr.edges)) << (job_hdr.nm > NM_NARROW);
+  assign chan_words = (MSG_AW + 1)'(job_hdr.n) << (job_hdr.nm > NM_NARROW);
+
+  // Channel messages at the end of the frame's pages
+  // The base is written in the cycle after acceptance, off the job path. It is
+  // first read when the frame stages, which is at least two cycles later.
+  logic               base_valid_q;
+  logic [FRAME_W-1:0] base_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_valid_q <= 1'b0;
+    end else begin
+      base_valid_q <= job_fire && job_frame;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_fire && job_frame) begin
+      base_frame_q <= free_frame;
+    end
+  end
 
   // Pages go back when a frame ends, one frame per cycle. No message of a
   // finished frame is read again, because the output reads the decision buffer.
+  // No frame's pages go back while the allocator still takes pages for it,
+  // because a page taken in the cycle of the owner compare would never return
   always_comb begin
-    page_pick       = page_pend_q & (~page_pend_q + 1'b1);
+    page_hold = '0;
+    if (c2v_busy) begin
+      page_hold[c2v_frame] = 1'b1;
+    end
+    page_pick       = (page_pend_q & ~page_hold) & (~(page_pend_q & ~page_hold) + 1'b1);
     page_free_frame = '0;
     for (int f = 0; f < NUM_FRAMES; f++) begin
       if (page_pick[f]) begin
@@ -402,7 +451,7 @@ module spb_frame_table
     end
   end
 
-  assign page_free_valid = (page_pend_q != '0);
+  assign page_free_valid = (page_pick != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,23 +461,21 @@ module spb_frame_table
       aborted_q   <= '0;
       rel_pend_q  <= '0;
       page_pend_q <= '0;
+      mapped_q    <= '0;
     end else begin
       page_pend_q <= page_pend_q & ~page_pick;
       if (job_fire && job_frame) begin
-        state_q[free_frame]   <= FR_WAIT;
+        state_q[free_frame]   <= FR_LIVE;
         aborted_q[free_frame] <= job_aborted;
+        mapped_q[free_frame]  <= 1'b0;
       end
-      if (stage_fire) begin
-        state_q[stage_head] <= FR_STAGE;
+      if (c2v_done_valid) begin
+        mapped_q[c2v_done_frame] <= 1'b1;
       end
-      if (done_fire) begin
-        if (done_abort || done_bad_poly) begin
-          state_q[done_frame]     <= FR_DONE;
-          rel_pend_q[done_frame]  <= 1'b1;
-          page_pend_q[done_frame] <= 1'b1;
-        end else begin
-          state_q[done_frame] <= FR_READY;
-        end
+      if (done_fire && (done_abort || done_bad_poly)) begin
+        state_q[done_frame]     <= FR_DONE;
+        rel_pend_q[done_frame]  <= 1'b1;
+        page_pend_q[done_frame] <= 1'b1;
       end
       if (assign_fire) begin
         if (aborted_q[ready_frame]) begin
@@ -486,12 +533,16 @@ module spb_frame_table
       info_q[free_frame].edges       <= job_hdr.edges;
       info_q[free_frame].layers      <= job_der.layers;
       info_q[free_frame].iter_limit  <= job_hdr.iter_limit;
-      info_q[free_frame].chan_base   <= MSG_AW'(job_hdr.edges) << (job_hdr.nm > NM_NARROW);
       pages_q[free_frame]            <= PAGE_CNT_W'((job_words + PAGE_ROUND) >> PAGE_SHIFT);
+      chan_pages_q[free_frame]       <= PAGE_CNT_W'((chan_words + PAGE_ROUND) >> PAGE_SHIFT);
       status_q[free_frame]           <= ST_ABORTED;
       iters_q[free_frame]            <= '0;
       cause_q[free_frame]            <= CAUSE_NONE;
       llr_cause_q[free_frame]        <= CAUSE_NONE;
+    end
+    if (base_valid_q) begin
+      info_q[base_frame_q].chan_base <= MSG_AW'((MSG_AW + 1)'(pages_q[base_frame_q]) << PAGE_SHIFT)
+                                      - (MSG_AW'(info_q[base_frame_q].n) << info_q[base_frame_q].cfg.wide);
     end
     if (llr_fire && llr_end && llr_abort && input_valid) begin
       llr_cause_q[input_frame] <= llr_cause;

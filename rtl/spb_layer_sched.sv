@@ -148,6 +148,7 @@ module spb_layer_sched
   logic              [NUM_DEC_SLOTS-1:0]             slot_busy;
   logic              [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame;
   logic              [NUM_DEC_SLOTS-1:0]             slot_abort;
+  logic              [NUM_DEC_SLOTS-1:0]             slot_mapped;
   logic              [NUM_DEC_SLOTS-1:0]             slot_open;
   logic              [NUM_DEC_SLOTS-1:0]             slot_old_busy;
   logic              [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame;
@@ -195,6 +196,7 @@ module spb_layer_sched
     .slot_busy        (slot_busy),
     .slot_frame       (slot_frame),
     .slot_abort       (slot_abort),
+    .slot_mapped      (slot_mapped),
     .slot_open        (slot_open),
     .slot_old_busy    (slot_old_busy),
     .slot_old_frame   (slot_old_frame),
@@ -363,6 +365,7 @@ module spb_layer_sched
   spb_dbuf_word_t [NUM_DEC_SLOTS-1:0]              db_wr_data;
 
   logic [NUM_DEC_SLOTS-1:0] release_want;
+  logic [NUM_DEC_SLOTS-1:0] issue_want;
   logic [NUM_DEC_SLOTS-1:0] release_grant;
   logic [NUM_DEC_SLOTS-1:0] slot_flowing;
 
@@ -493,7 +496,7 @@ module spb_layer_sched
       .completed      (completed),
       .retired        (retired),
       .hold_written   (hold_written),
-      .release_want   (release_want[s]),
+      .release_want   (issue_want[s]),
       .release_grant  (release_grant[s]),
       .flowing        (slot_flowing[s]),
       .edge_valid     (edge_valid),
@@ -515,6 +518,9 @@ module spb_layer_sched
       .layer_start    (obs_layer_start[s]),
       .layer_seq      (obs_layer_seq[s])
     );
+
+    // No layer of a frame issues before its C2V group is mapped
+    assign release_want[s] = issue_want[s] && slot_mapped[s];
 
     assign obs_edge_wait[s]    = (state_q == SL_RUN) && !stop && !issue_busy && !edge_valid;
     assign obs_hold_written[s] = hold_written;

@@ -9,12 +9,20 @@ module spb_page_alloc
   input logic clk,
   input logic rst_n,
 
-  // Frame at the head of the staging order
+  // Channel group of the frame at the head of the staging order
   input  logic                  req_valid,
   input  logic [   FRAME_W-1:0] req_frame,
+  input  logic [MSG_PAGE_W-1:0] req_first,
   input  logic [PAGE_CNT_W-1:0] req_pages,
   output logic                  grant_valid,
   input  logic                  grant_take,
+
+  // C2V group of the frame that staged last
+  output logic               c2v_busy,
+  output logic [FRAME_W-1:0] c2v_frame,
+  input  logic               c2v_drop,
+  output logic               c2v_done_valid,
+  output logic [FRAME_W-1:0] c2v_done_frame,
 
   // Release of a frame's pages, frames in any order
   input logic               free_valid,
@@ -57,9 +65,36 @@ module spb_page_alloc
   end
 
   // ---------------------------------------------------------------------------
+  // Groups in job order
+  // ---------------------------------------------------------------------------
+  // The channel group of a frame runs from req_first to its last page, and its
+  // C2V group from page 0 to req_first - 1. The C2V group is served from the
+  // stage grant on, and the next channel group waits until it is mapped or
+  // dropped, so that at most one frame holds part of a group.
+  logic                  c2v_phase_q;
+  logic [  FRAME_W-1:0]  c2v_frame_q;
+  logic [PAGE_CNT_W-1:0] c2v_pages_q;
+  logic [PAGE_CNT_W-1:0] chan_pages;
+  logic [PAGE_CNT_W-1:0] group_pages;
+  logic [   FRAME_W-1:0] group_frame;
+  logic [MSG_PAGE_W-1:0] group_base;
+  logic                  group_valid;
+  logic                  group_full;
+  logic                  c2v_done;
+
+  assign chan_pages  = req_pages - PAGE_CNT_W'(req_first);
+  assign group_valid = c2v_phase_q ? !c2v_drop : req_valid;
+  assign group_pages = c2v_phase_q ? c2v_pages_q : chan_pages;
+  assign group_frame = c2v_phase_q ? c2v_frame_q : req_frame;
+  assign group_base  = c2v_phase_q ? '0 : req_first;
+  assign group_full  = (taken_q == group_pages);
+
+  assign c2v_done = c2v_phase_q && !c2v_drop && group_full && !map_valid_q;
+
+  // ---------------------------------------------------------------------------
   // Allocation, lowest free page first, one page per cycle
   // ---------------------------------------------------------------------------
-  assign take      = req_valid && (taken_q != req_pages) && (free_map_q != '0);
+  assign take      = group_valid && !group_full && (free_map_q != '0);
   assign take_pick = free_map_q & (~free_map_q + 1'b1);
   assign take_mask = take ? take_pick : '0;
 
@@ -79,17 +114,29 @@ module spb_page_alloc
       release_valid_q <= 1'b0;
       taken_q         <= '0;
       map_valid_q     <= 1'b0;
+      c2v_phase_q     <= 1'b0;
+      c2v_frame_q     <= '0;
+      c2v_pages_q     <= '0;
     end else begin
       free_map_q      <= (free_map_q & ~take_mask) | release_mask;
       release_valid_q <= free_valid;
       map_valid_q     <= take;
       if (take) begin
-        owner_q[take_page] <= req_frame;
+        owner_q[take_page] <= group_frame;
       end
-      if (grant_take) begin
+
+      if (grant_take || c2v_done || (c2v_phase_q && c2v_drop)) begin
         taken_q <= '0;
       end else if (take) begin
         taken_q <= taken_q + 1'b1;
+      end
+
+      if (grant_take && (req_first != '0)) begin
+        c2v_phase_q <= 1'b1;
+        c2v_frame_q <= req_frame;
+        c2v_pages_q <= PAGE_CNT_W'(req_first);
+      end else if (c2v_done || c2v_drop) begin
+        c2v_phase_q <= 1'b0;
       end
     end
   end
@@ -99,14 +146,20 @@ module spb_page_alloc
       release_frame_q <= free_frame;
     end
     if (take) begin
-      map_frame_q <= req_frame;
-      map_index_q <= taken_q[MSG_PAGE_W-1:0];
+      map_frame_q <= group_frame;
+      map_index_q <= group_base + taken_q[MSG_PAGE_W-1:0];
       map_page_q  <= take_page;
     end
   end
 
-  // The frame stages once the table write of its last page has gone out
-  assign grant_valid = req_valid && (taken_q == req_pages) && !map_valid_q;
+  // The frame stages once the table write of its last channel page has gone out
+  assign grant_valid = req_valid && !c2v_phase_q && group_full && !map_valid_q;
+
+  // A frame with an empty C2V group is mapped when it stages
+  assign c2v_busy       = c2v_phase_q;
+  assign c2v_frame      = c2v_frame_q;
+  assign c2v_done_valid = c2v_done || (grant_take && (req_first == '0));
+  assign c2v_done_frame = c2v_phase_q ? c2v_frame_q : req_frame;
 
   assign map_valid = map_valid_q;
   assign map_frame = map_frame_q;

@@ -14,6 +14,7 @@ bind spb_layer_sched spb_layer_sched_checker u_layer_sched_checker (
   .slot_old_busy   (slot_old_busy),
   .slot_old_frame  (slot_old_frame),
   .obs_renew       (obs_renew),
+  .slot_mapped     (slot_mapped),
   .obs_take_valid  (obs_take_valid),
   .obs_take_edge   (obs_take_edge),
   .obs_take_frame  (obs_take_frame),

@@ -19,6 +19,7 @@ module spb_layer_sched_checker
   input logic            [NUM_DEC_SLOTS-1:0]              slot_old_busy,
   input logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame,
   input logic            [NUM_DEC_SLOTS-1:0]              obs_renew,
+  input logic            [NUM_DEC_SLOTS-1:0]              slot_mapped,
 
   // Dispatch and retirement
   input logic [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0]              obs_take_valid,
@@ -339,6 +340,12 @@ module spb_layer_sched_checker
   // The lanes take one released layer at a time
   a_one_release :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(obs_layer_start));
+
+  // A frame's layers issue only once its C2V group is mapped
+  for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_issue_mapped
+    a_issue_mapped :
+    assert property (@(posedge clk) disable iff (!rst_n) obs_layer_start[s] |-> slot_mapped[s]);
+  end
 
   // Slots never hold one frame twice
   a_slot_frames :

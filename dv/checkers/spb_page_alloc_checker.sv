@@ -10,9 +10,15 @@ module spb_page_alloc_checker
   input logic                  rst_n,
   input logic                  req_valid,
   input logic [   FRAME_W-1:0] req_frame,
+  input logic [MSG_PAGE_W-1:0] req_first,
   input logic [PAGE_CNT_W-1:0] req_pages,
   input logic                  grant_valid,
   input logic                  grant_take,
+  input logic                  c2v_busy,
+  input logic [   FRAME_W-1:0] c2v_frame,
+  input logic                  c2v_drop,
+  input logic                  c2v_done_valid,
+  input logic [   FRAME_W-1:0] c2v_done_frame,
   input logic                  free_valid,
   input logic [   FRAME_W-1:0] free_frame,
   input logic                  map_valid,
@@ -29,7 +35,9 @@ module spb_page_alloc_checker
   int owner     [MSG_PAGES];  // frame, or -1 while free
   int page_of   [NUM_FRAMES][MSG_PAGES];
   int held      [NUM_FRAMES];
-  int granted   [NUM_FRAMES];
+  int first     [NUM_FRAMES];
+  int pages     [NUM_FRAMES];
+  bit dropped   [NUM_FRAMES];
   int release_q;
   bit scattered_q;
   bit out_of_order_q;
@@ -42,7 +50,9 @@ module spb_page_alloc_checker
       end
       for (int f = 0; f < NUM_FRAMES; f++) begin
         held[f]    = 0;
-        granted[f] = 0;
+        first[f]   = 0;
+        pages[f]   = 0;
+        dropped[f] = 1'b0;
       end
       release_q = -1;
       stage_order.delete();
@@ -60,6 +70,20 @@ module spb_page_alloc_checker
         else $error("page %0d: free %0d, owner %0d", p, free_map_q[p], owner[p]);
       end
 
+      // Every page is free or owned
+      begin
+        int owned;
+        owned = 0;
+        for (int p = 0; p < MSG_PAGES; p++) begin
+          if (owner[p] >= 0) begin
+            owned++;
+          end
+        end
+        a_page_sum :
+        assert ($countones(free_map_q) + owned + int'(map_valid) == MSG_PAGES)
+        else $error("%0d free and %0d owned pages", $countones(free_map_q), owned + int'(map_valid));
+      end
+
       // Release of the frame registered in the cycle before
       if (release_q >= 0) begin
         int count;
@@ -74,10 +98,9 @@ module spb_page_alloc_checker
           end
         end
         a_release_count :
-        assert (count == granted[release_q] && count != 0)
-        else $error("frame %0d releases %0d pages, %0d granted", release_q, count, granted[release_q]);
-        held[release_q]    = 0;
-        granted[release_q] = 0;
+        assert (count == held[release_q] && count != 0)
+        else $error("frame %0d releases %0d pages, %0d held", release_q, count, held[release_q]);
+        held[release_q] = 0;
         for (int i = 0; i < stage_order.size(); i++) begin
           if (stage_order[i] == release_q) begin
             if (i > 0) begin
@@ -95,25 +118,56 @@ module spb_page_alloc_checker
         assert (owner[map_page] < 0)
         else $error("page %0d given to frame %0d while frame %0d holds it", map_page, map_frame, owner[map_page]);
         a_map_index :
-        assert (int'(map_index) == held[map_frame])
-        else $error("frame %0d gets its page %0d out of order", map_frame, map_index);
+        assert (int'(map_index) == ((held[map_frame] < pages[map_frame] - first[map_frame])
+                                     ? first[map_frame] + held[map_frame]
+                                     : held[map_frame] - (pages[map_frame] - first[map_frame])))
+        else $error("frame %0d gets its page %0d out of order, %0d held", map_frame, map_index, held[map_frame]);
+        a_map_after_drop :
+        assert (!dropped[map_frame])
+        else $error("frame %0d takes page %0d after its C2V group was dropped", map_frame, map_page);
+        a_map_group :
+        assert (held[map_frame] < pages[map_frame])
+        else $error("frame %0d takes more than its %0d pages", map_frame, pages[map_frame]);
         owner[map_page]              = int'(map_frame);
         page_of[map_frame][map_index] = int'(map_page);
         held[map_frame]++;
       end
 
-      // A frame stages holding exactly its page count
+      // A frame stages holding exactly its channel group
       if (grant_take) begin
         a_grant_pages :
-        assert (held[req_frame] == int'(req_pages))
-        else $error("frame %0d stages with %0d of %0d pages", req_frame, held[req_frame], req_pages);
-        granted[req_frame] = held[req_frame];
+        assert (held[req_frame] == int'(req_pages) - int'(req_first))
+        else
+          $error(
+              "frame %0d stages with %0d of %0d channel pages",
+              req_frame,
+              held[req_frame],
+              int'(req_pages) - int'(req_first)
+          );
         stage_order.push_back(int'(req_frame));
         for (int i = 1; i < held[req_frame]; i++) begin
           if (page_of[req_frame][i] != (page_of[req_frame][i-1] + 1) % MSG_PAGES) begin
             scattered_q <= 1'b1;
           end
         end
+      end
+
+      // A frame is mapped holding every page
+      if (c2v_done_valid) begin
+        a_mapped_pages :
+        assert (held[c2v_done_frame] == pages[c2v_done_frame])
+        else
+          $error("frame %0d mapped with %0d of %0d pages", c2v_done_frame, held[c2v_done_frame], pages[c2v_done_frame]);
+      end
+      if (c2v_busy && c2v_drop) begin
+        dropped[c2v_frame] = 1'b1;
+      end
+
+      // Group of the next request, read after this cycle's takes
+      if (req_valid && !c2v_busy && held[req_frame] == 0) begin
+        first[req_frame]   = int'(req_first);
+        pages[req_frame]   = int'(req_pages);
+        dropped[req_frame] = 1'b0;
       end
 
       release_q = free_valid ? int'(free_frame) : -1;
@@ -144,6 +198,27 @@ module spb_page_alloc_checker
   a_free_not_staging :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid && req_valid |-> free_frame != req_frame);
 
+  // Nor the frame whose C2V group is in service
+  a_free_not_served :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid && c2v_busy |-> free_frame != c2v_frame);
+
+  // Groups in job order: no channel group moves while a C2V group is served
+  a_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n) c2v_busy |-> !grant_valid);
+
+  a_group_order_take :
+  assert property (@(posedge clk) disable iff (!rst_n) map_valid && $past(
+      c2v_busy && !c2v_drop
+  ) |-> map_frame == $past(
+      c2v_frame
+  ));
+
+  a_drop_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) c2v_drop |-> c2v_busy);
+
+  a_req_first :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> PAGE_CNT_W'(req_first) < req_pages);
+
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
@@ -152,5 +227,11 @@ module spb_page_alloc_checker
 
   c_release_out_of_order :
   cover property (@(posedge clk) disable iff (!rst_n) out_of_order_q);
+
+  c_c2v_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) c2v_busy && !c2v_drop && !c2v_done_valid && free_map_q == '0);
+
+  c_c2v_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) c2v_drop);
 
 endmodule

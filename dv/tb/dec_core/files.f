@@ -51,6 +51,8 @@ dv/checkers/spb_layer_sched_checker.sv
 dv/checkers/spb_layer_sched_bind.sv
 dv/checkers/spb_page_alloc_checker.sv
 dv/checkers/spb_page_alloc_bind.sv
+dv/checkers/spb_frame_table_checker.sv
+dv/checkers/spb_frame_table_bind.sv
 dv/checkers/spb_page_use_checker.sv
 dv/checkers/spb_page_use_bind.sv
 dv/checkers/spb_dec_buf_checker.sv
