@@ -310,6 +310,18 @@ The four targets of the statement of work are given below with their limits.
      - 0.350 dB (interval 0.268 to 0.435)
      - outside CI. The interval reaches past 0.4 dB
 
+The code-change tests at the tops (code_switch_*) count, for every job, the cycles in
+which no lane takes an edge into the check node array while a decoding slot is held by
+no frame and the job waits. A job waits from the cycle its input has fully arrived at
+the block's port (the last LLR beat taken in Inline, the last read data beat of its
+input buffer received in Offload) to the cycle its first edge enters the array,
+whatever it waits for (frame identifier, pages, staging, tables, edge words). A cycle
+in which several jobs wait is charged to the oldest. At a code change the count is held
+to 64 cycles when the new frame and the frame in the other slot when the new frame takes
+its slot need at most 32 pages together, and it is printed for every other job. A slot
+whose frame is sealed and still retiring its last layers is held by that frame. The
+decoder core tests print the same count from the testbench's own port.
+
 6. Corner Cases and Resets
 ==========================
 

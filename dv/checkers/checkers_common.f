@@ -50,3 +50,4 @@ dv/checkers/spb_dec_buf_bind.sv
 dv/checkers/spb_core_ram_fifo_checker.sv
 dv/checkers/spb_core_ram_fifo_bind.sv
 dv/checkers/spb_cn_array_monitor.sv
+dv/checkers/spb_slot_monitor.sv

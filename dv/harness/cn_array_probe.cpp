@@ -18,6 +18,7 @@ CnArrayProbe::~CnArrayProbe() {
 void CnArrayProbe::sample(int valid, int fire, int frames, int first, uint64_t cfg) {
   const uint64_t now = busy_.size();
   busy_.push_back(valid != 0);
+  fired_.push_back(fire != 0);
 
   for (int lane = 0; lane < 8; ++lane) {
     if (!(fire >> lane & 1)) continue;
@@ -31,6 +32,7 @@ void CnArrayProbe::sample(int valid, int fire, int frames, int first, uint64_t c
       j.first_edge = now;
       j.gf256 = cfg >> (8 * lane + 7) & 1;
       j.nm = int(cfg >> (8 * lane) & 0x3F);
+      j.frame = frame;
       jobs_.push_back(j);
       job = int(jobs_.size() - 1);
       later_layer_[frame] = false;
@@ -39,6 +41,20 @@ void CnArrayProbe::sample(int valid, int fire, int frames, int first, uint64_t c
     }
     if (job >= 0) jobs_[size_t(job)].last_edge = now;
     last_[frame] = now;
+  }
+}
+
+void CnArrayProbe::sample_slots(int busy, int start, int frames) {
+  const uint64_t now = slot_empty_.size();
+  slot_empty_.push_back((busy & 3) != 3);
+  for (int s = 0; s < 2; ++s) {
+    if (!(start >> s & 1)) continue;
+    SlotStart e;
+    e.cycle = now;
+    e.slot = s;
+    e.frame = frames >> (kFrameBits * s) & (kFrames - 1);
+    if (busy >> (1 - s) & 1) e.other_frame = frames >> (kFrameBits * (1 - s)) & (kFrames - 1);
+    starts_.push_back(e);
   }
 }
 
@@ -53,6 +69,10 @@ uint64_t CnArrayProbe::idle_between(uint64_t from, uint64_t to) const {
 // -----------------------------------------------------------------------------
 // DPI
 // -----------------------------------------------------------------------------
+extern "C" void spb_slot_sample(int busy, int start, int frames) {
+  if (tb::CnArrayProbe::active) tb::CnArrayProbe::active->sample_slots(busy, start, frames);
+}
+
 extern "C" void spb_cn_array_sample(int valid, int fire, int frames, int first, int cfg_low, int cfg_high) {
   if (tb::CnArrayProbe::active)
     tb::CnArrayProbe::active->sample(valid, fire, frames, first,

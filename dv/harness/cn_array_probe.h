@@ -3,6 +3,7 @@
 // =============================================================================
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
 #include <vector>
 
@@ -15,6 +16,15 @@ struct CnArrayJob {
   uint64_t last_edge = 0;
   bool gf256 = false;
   int nm = 0;
+  int frame = 0;
+};
+
+// A frame taking a decoding slot, with the frame in the other slot if any
+struct SlotStart {
+  uint64_t cycle = 0;
+  int slot = 0;
+  int frame = 0;
+  int other_frame = -1;
 };
 
 class CnArrayProbe {
@@ -23,11 +33,17 @@ class CnArrayProbe {
   ~CnArrayProbe();
 
   void sample(int valid, int fire, int frames, int first, uint64_t cfg);
+  void sample_slots(int busy, int start, int frames);
 
   // Cycles strictly between from and to with no input valid on any lane
   uint64_t idle_between(uint64_t from, uint64_t to) const;
 
   const std::vector<CnArrayJob>& jobs() const { return jobs_; }
+  const std::vector<SlotStart>& slot_starts() const { return starts_; }
+
+  // No edge taken by any lane in the cycle, and a decoding slot held by no frame
+  bool no_entry(uint64_t cycle) const { return cycle >= fired_.size() || !fired_[size_t(cycle)]; }
+  bool slot_empty(uint64_t cycle) const { return cycle < slot_empty_.size() && slot_empty_[size_t(cycle)]; }
   uint64_t cycles() const { return busy_.size(); }
 
   static CnArrayProbe* active;
@@ -39,6 +55,9 @@ class CnArrayProbe {
   static constexpr uint64_t kReuseGap = 64;
 
   std::vector<uint8_t> busy_;
+  std::vector<uint8_t> fired_;
+  std::vector<uint8_t> slot_empty_;
+  std::vector<SlotStart> starts_;
   std::vector<CnArrayJob> jobs_;
   // Frame identifiers of the core and the bits of each in a lane's field
   static constexpr int kFrames = 8;

@@ -185,6 +185,9 @@ void Env::send(const spb::Job& job, int ring_index, int beats) {
     sb.accept(model_job, slot[model_job.slot & 7].accept(), 0);
     last_progress_ = bench.cycle();
   };
+  const size_t index = input_arrived.size();
+  input_arrived.push_back(0);
+  burst.on_done = [this, index](uint64_t cycle) { input_arrived[index] = cycle; };
   bench.source().push(std::move(burst));
 }
 
@@ -194,6 +197,7 @@ void Env::doorbell(int) {}
 Expected& Env::accept_posted(const Posted&, const spb::CopyView&) { fail("accept_posted: no rings in the Inline build"); }
 void Env::service_rings() {}
 void Env::on_record_aw(uint64_t, int) {}
+void Env::note_read(uint64_t, int) {}
 void Env::on_record_done(uint64_t, int, int) {}
 int Env::ring_of_cq(uint64_t) const { return -1; }
 void Env::setup_ring(int, int, int, int) { fail("setup_ring: no rings in the Inline build"); }
@@ -246,7 +250,16 @@ void Env::send(const spb::Job& job, int r, int beats) {
   // The copy is the one active now; tests commit nothing while jobs wait
   const Posted posted = write_descriptor(job, r);
   accept_posted(posted, slot[job.slot & 7].accept());
+  input_arrived.push_back(0);
+  input_end_.push_back(posted.buf.in + std::max<uint64_t>(job.input.size(), 1) - 1);
   doorbell(r);
+}
+
+void Env::note_read(uint64_t addr, int beats) {
+  const uint64_t lo = addr & ~uint64_t(kAxiBeatBytes - 1);
+  const uint64_t hi = lo + uint64_t(beats) * kAxiBeatBytes;
+  for (size_t i = 0; i < input_end_.size(); ++i)
+    if (input_arrived[i] == 0 && input_end_[i] >= lo && input_end_[i] < hi) input_arrived[i] = bench.cycle();
 }
 
 Env::Posted Env::post(const spb::Job& job, int r) {

@@ -98,6 +98,13 @@ class Env {
 
   uint64_t job_limit = 200000;   // cycles for one job to make progress
 
+  // Cycle at which the input of every job sent had fully arrived at the block
+  // (last LLR beat taken in Inline, last read data beat of the input buffer in
+  // Offload), in send order, 0 until then. Offload tests that read it pass
+  // their read completions to note_read.
+  std::vector<uint64_t> input_arrived;
+  void note_read(uint64_t addr, int beats);
+
  private:
   Posted write_descriptor(const spb::Job& job, int ring);
   void doorbell(int ring);
@@ -111,6 +118,7 @@ class Env {
   std::vector<uint8_t> harq_before_[16];   // contents at allocation
   size_t harq_extent_[16] = {};             // bytes jobs may have written
   uint64_t last_progress_ = 0;
+  std::vector<uint64_t> input_end_;   // last input byte of every job sent, Offload
 };
 
 // -----------------------------------------------------------------------------

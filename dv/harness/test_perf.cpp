@@ -200,123 +200,100 @@ void throughput(Bench& bench, const spb::Profile& prof, bool bounded) {
 // -----------------------------------------------------------------------------
 // Code changes
 // -----------------------------------------------------------------------------
-// Idle cycles at the check node array input at each change between
-// consecutive jobs, counted from the last edge of every earlier job to the new
-// job's first edge. While an earlier frame still issues layers, its own gaps
-// between layers are not caused by the change and are not counted. Pairs of
-// frames that need more than the message memory together are reported only.
-//
-// The time a job waits with a decoding slot empty while one earlier frame
-// issues alone is reported apart, without a limit. It counts only cycles in
-// which the job fits beside that frame in the message memory.
+// A cycle is idle for a waiting job when no lane takes an edge into the check
+// node array, a decoding slot is held by no frame, and the job, accepted and
+// with its input fully arrived at the block's port, has not yet had its first
+// edge taken, whatever it waits for. Each such cycle is charged to the oldest
+// waiting job. The count is held to the limit at every code change whose new
+// frame and the frame it decodes beside when it enters its slot fit in the
+// message memory together, and printed for every other job.
 struct SwitchFigures {
   uint64_t worst_fit = 0;
   uint64_t worst_over = 0;
   int changes = 0;
   int over = 0;
   size_t worst_fit_job = 0;
-  uint64_t alone_idle = 0;
-  uint64_t alone_worst = 0;
-  uint64_t alone_wait = 0;
-  int alone_jobs = 0;
-  size_t alone_worst_job = 0;
-  std::vector<uint64_t> slot_empty_idle;   // per job, alone and with no frame issuing
-  std::vector<uint64_t> slot_emptied;      // per job, cycle a slot emptied before its first edge
+  std::vector<uint64_t> idle;      // per job
+  std::vector<uint64_t> emptied;   // per job, first cycle charged to it, 0 if none
 };
 
 SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Profile>& job_prof,
-                           const std::vector<Done>& done, uint64_t offset) {
+                           const std::vector<Done>& done, const std::vector<uint64_t>& arrived, uint64_t offset) {
   const std::vector<CnArrayJob>& seen = probe.jobs();
+  const std::vector<SlotStart>& starts = probe.slot_starts();
   if (seen.size() != job_prof.size())
     fail("the check node array monitor saw %zu jobs start, %zu were sent", seen.size(), job_prof.size());
+  if (starts.size() != job_prof.size())
+    fail("the slot monitor saw %zu frames take a decoding slot, %zu jobs were sent", starts.size(), job_prof.size());
+  if (arrived.size() != job_prof.size())
+    fail("the input of %zu jobs was recorded, %zu were sent", arrived.size(), job_prof.size());
   for (size_t i = 0; i < seen.size(); ++i) {
     if (seen[i].gf256 != (job_prof[i].m == 8) || seen[i].nm != job_prof[i].nm)
       fail("job %zu reached the check node array as GF(%d) n_m %d, %s expected", i, seen[i].gf256 ? 256 : 64,
            seen[i].nm, job_prof[i].name.c_str());
-    std::printf("job %zu (%s): accepted at cycle %llu, edges at the array from %llu to %llu, completed at %llu\n", i,
-                job_prof[i].name.c_str(), (unsigned long long)done[i].accepted,
+    if (starts[i].frame != seen[i].frame)
+      fail("job %zu reached the array as frame %d, and frame %d took the slot in its turn", i, seen[i].frame,
+           starts[i].frame);
+    if (arrived[i] == 0 || arrived[i] < offset) fail("the input of job %zu was never seen to arrive", i);
+    std::printf("job %zu (%s): accepted at cycle %llu, input arrived at %llu, slot %d at %llu, edges at the array "
+                "from %llu to %llu, completed at %llu\n",
+                i, job_prof[i].name.c_str(), (unsigned long long)done[i].accepted, (unsigned long long)arrived[i],
+                starts[i].slot, (unsigned long long)(starts[i].cycle + offset),
                 (unsigned long long)(seen[i].first_edge + offset), (unsigned long long)(seen[i].last_edge + offset),
                 (unsigned long long)done[i].cycle);
   }
 
   SwitchFigures figures;
-  figures.slot_empty_idle.assign(seen.size(), 0);
-  figures.slot_emptied.assign(seen.size(), 0);
-  size_t latest = 0;
+  figures.idle.assign(seen.size(), 0);
+  figures.emptied.assign(seen.size(), 0);
+
+  // Jobs reach the array in order, so the oldest waiting job is the first
+  // whose first edge is still to come
+  size_t oldest = 0;
+  const uint64_t end = seen.back().first_edge;
+  for (uint64_t c = 0; c < end; ++c) {
+    while (oldest < seen.size() && seen[oldest].first_edge <= c) oldest++;
+    if (oldest == seen.size() || arrived[oldest] - offset > c) continue;
+    if (probe.no_entry(c) && probe.slot_empty(c)) {
+      if (figures.idle[oldest] == 0) figures.emptied[oldest] = c;
+      figures.idle[oldest]++;
+    }
+  }
+
   for (size_t i = 1; i < seen.size(); ++i) {
-    if (seen[i - 1].last_edge >= seen[latest].last_edge) latest = i - 1;
-
-    // No earlier frame issuing before the first edge
-    const uint64_t first = seen[i].first_edge;
-    const uint64_t ended = seen[latest].last_edge;
-    const uint64_t idle = first > ended ? probe.idle_between(ended, first) : 0;
-
-    const int together = pages(job_prof[i - 1]) + pages(job_prof[i]);
+    // The frame in the other slot when this one took its slot
+    int beside = -1;
+    if (starts[i].other_frame >= 0)
+      for (size_t j = i; j-- > 0;)
+        if (seen[j].frame == starts[i].other_frame) {
+          beside = int(j);
+          break;
+        }
+    const int together = pages(job_prof[i]) + (beside >= 0 ? pages(job_prof[size_t(beside)]) : 0);
     const bool change = job_prof[i].name != job_prof[i - 1].name;
     const bool fits = together <= kMessagePages;
-    std::printf("job %zu: %s -> %s (%d + %d pages): first edge %llu, last edge of earlier jobs %llu (job %zu), "
-                "idle %llu cycles with no frame issuing%s\n",
-                i, job_prof[i - 1].name.c_str(), job_prof[i].name.c_str(), pages(job_prof[i - 1]),
-                pages(job_prof[i]), (unsigned long long)(first + offset), (unsigned long long)(ended + offset), latest,
-                (unsigned long long)idle, fits ? "" : ", more than the message memory together");
-    // A slot empty while one earlier frame issues alone. Jobs reach the array
-    // in order, so the wait starts no sooner than the previous job's first edge.
-    // Job 1 stages behind job 0 as the pipeline fills and is left out.
-    auto issuing = [&](uint64_t cycle, size_t* who) {
-      int count = 0;
-      for (size_t j = 0; j < i; ++j)
-        if (seen[j].first_edge <= cycle && cycle <= seen[j].last_edge) {
-          count++;
-          *who = j;
-        }
-      return count;
-    };
-    size_t who = 0;
-    uint64_t emptied = seen[i - 1].first_edge;
-    for (uint64_t c = first; c-- > emptied + 1;)
-      if (issuing(c, &who) >= 2) {
-        emptied = c;
-        break;
-      }
-    uint64_t alone_wait = 0;
-    uint64_t alone = 0;
-    for (uint64_t c = emptied + 1; c < first; ++c) {
-      const int count = issuing(c, &who);
-      if (count == 1 && pages(job_prof[i]) + pages(job_prof[who]) <= kMessagePages) {
-        alone_wait++;
-        alone += probe.idle_between(c - 1, c + 1);
-      }
-    }
-    if (alone_wait && i > 1) {
-      std::printf("job %zu: waits %llu cycles from %llu with a slot empty while a frame it fits beside issues alone, "
-                  "%llu of them idle at the array\n",
-                  i, (unsigned long long)alone_wait, (unsigned long long)(emptied + offset), (unsigned long long)alone);
-      figures.alone_jobs++;
-      figures.alone_idle += alone;
-      figures.alone_wait += alone_wait;
-      if (alone >= figures.alone_worst) figures.alone_worst_job = i;
-      figures.alone_worst = std::max(figures.alone_worst, alone);
-    }
-    figures.slot_empty_idle[i] = alone + idle;
-    figures.slot_emptied[i] = first > emptied + 1 ? emptied : 0;
-
+    std::printf("job %zu: %s -> %s, %s%s (%d pages together): %llu idle cycles at the array with a slot empty while "
+                "it waited%s\n",
+                i, job_prof[i - 1].name.c_str(), job_prof[i].name.c_str(),
+                beside >= 0 ? "beside " : "alone", beside >= 0 ? job_prof[size_t(beside)].name.c_str() : "", together,
+                (unsigned long long)figures.idle[i],
+                !change ? ", no code change" : fits ? "" : ", more than the message memory together");
     if (!change) continue;
     figures.changes++;
     if (fits) {
-      if (idle >= figures.worst_fit) figures.worst_fit_job = i;
-      figures.worst_fit = std::max(figures.worst_fit, idle);
+      if (figures.idle[i] >= figures.worst_fit) figures.worst_fit_job = i;
+      figures.worst_fit = std::max(figures.worst_fit, figures.idle[i]);
     } else {
       figures.over++;
-      figures.worst_over = std::max(figures.worst_over, idle);
+      figures.worst_over = std::max(figures.worst_over, figures.idle[i]);
     }
   }
   return figures;
 }
 
 // Jobs named in clean decode a codeword without noise, the others random LLRs.
-// For a waiting job, the idle cycles from the emptying of a decoding slot to
-// its first edge are held to the limit too, provided the frames that ended
-// before had freed pages to cover it.
+// For a waiting job, the earlier frames must have freed pages to cover it
+// before a slot empties, and its idle count is held to the limit too.
 void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const std::vector<int>& order,
                   const std::vector<bool>& clean = {}, int waiting = -1) {
   CnArrayProbe probe;
@@ -324,6 +301,13 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
   start(env);
   for (size_t s = 0; s < slots.size(); ++s) load_slot(env, int(s), slots[s]);
   open_traffic(env);
+#ifdef SPB_BUILD_OFFLOAD
+  auto prior_read = bench.mem().on_read_done;
+  bench.mem().on_read_done = [&env, prior_read](uint64_t addr, int beats, int resp) {
+    if (prior_read) prior_read(addr, beats, resp);
+    env.note_read(addr, beats);
+  };
+#endif
 
   const int rv = 0;
   std::vector<spb::Job> jobs;
@@ -337,24 +321,25 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
     jobs.push_back(decode_job(prof, order[i], rv, int(i % 16), true, 0x300 + int(i), llr));
     job_prof.push_back(prof);
   }
+  const size_t first_sent = env.input_arrived.size();
   const std::vector<Done> done = run_jobs(env, jobs);
+#ifdef SPB_BUILD_OFFLOAD
+  bench.mem().on_read_done = prior_read;
+#endif
+  const std::vector<uint64_t> arrived(env.input_arrived.begin() + long(first_sent), env.input_arrived.end());
 
-  // Both the bench and the monitor count every cycle out of reset
+  // Both the bench and the monitors count every cycle out of reset
   const uint64_t offset = bench.cycle() - probe.cycles();
-  const SwitchFigures f = code_changes(probe, job_prof, done, offset);
+  const SwitchFigures f = code_changes(probe, job_prof, done, arrived, offset);
   const std::string figure =
-      strf("at most %llu idle cycles at the check node array at %d code changes of frames that fit together (limit "
-           "%llu); at most %llu at %d changes past the message memory",
+      strf("at most %llu idle cycles at the check node array with a slot empty at %d code changes of frames that "
+           "fit together (limit %llu); at most %llu at %d changes past the message memory",
            (unsigned long long)f.worst_fit, f.changes - f.over, (unsigned long long)kSwitchIdleLimit,
            (unsigned long long)f.worst_over, f.over);
   std::printf("%s\n", figure.c_str());
   if (f.changes - f.over > 0)
     std::printf("largest idle at a change that fits: job %zu, %s -> %s\n", f.worst_fit_job,
                 job_prof[f.worst_fit_job - 1].name.c_str(), job_prof[f.worst_fit_job].name.c_str());
-  std::printf("jobs that fit beside a frame issuing alone: %d, waiting %llu cycles in all with %llu idle at the "
-              "array, at most %llu idle (job %zu)\n",
-              f.alone_jobs, (unsigned long long)f.alone_wait, (unsigned long long)f.alone_idle,
-              (unsigned long long)f.alone_worst, f.alone_worst_job);
   if (waiting > 0) {
     // Pages of the earlier frames come back no sooner than their last edges
     const size_t job = size_t(waiting);
@@ -370,14 +355,14 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
         if (seen[j].last_edge == ends[k]) held -= pages(job_prof[j]);
       cover = ends[k];
     }
-    const uint64_t emptied = f.slot_emptied[job];
-    const uint64_t idle = f.slot_empty_idle[job];
-    std::printf("job %zu (%s, %d pages): the earlier frames free enough pages by %llu, a slot empties at %llu, first "
-                "edge %llu, %llu idle cycles at the array while it waits with a slot empty\n",
+    const uint64_t emptied = f.emptied[job];
+    const uint64_t idle = f.idle[job];
+    std::printf("job %zu (%s, %d pages): the earlier frames free enough pages by %llu, the first idle cycle with a "
+                "slot empty at %llu, first edge %llu, %llu idle cycles at the array while it waits with a slot empty\n",
                 job, job_prof[job].name.c_str(), pages(job_prof[job]), (unsigned long long)(cover + offset),
                 (unsigned long long)(emptied + offset), (unsigned long long)(seen[job].first_edge + offset),
                 (unsigned long long)idle);
-    if (kMessagePages - held < pages(job_prof[job]) || emptied == 0 || cover >= emptied)
+    if (kMessagePages - held < pages(job_prof[job]) || (idle > 0 && cover >= emptied))
       fail("job %zu does not find its pages free before a decoding slot empties", job);
     if (idle > kSwitchIdleLimit)
       fail("the check node array idles %llu cycles while job %zu (%d pages) waits with a slot empty after the "
