@@ -12,6 +12,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -324,6 +325,7 @@ class Bench {
   int et_ready_pct = 100;
   bool one_port_per_copy = true;
   uint64_t watchdog = 2000000;
+  uint64_t stop_at = 0;     // leave the run at this cycle, as a reset would
   bool debug_ = false;
 
   void add(const JobSpec& spec) {
@@ -389,6 +391,7 @@ class Bench {
     std::deque<std::pair<uint64_t, int>> late_aborts;
 
     while (next_result < jobs_.size() && !failed_) {
+      if (stop_at && cycle_ >= stop_at) return cycle_;
       if (cycle_ > watchdog) {
         fail("watchdog: " + std::to_string(next_result) + " of " + std::to_string(jobs_.size()) + " results");
         break;
@@ -502,6 +505,7 @@ class Bench {
         if (j.spec.abort_at >= 0 && llr_beat == size_t(j.spec.abort_at))
           late_aborts.push_back({cycle_ + 1, j.seq});
         if (top_->llr_last || top_->llr_abort) {
+          on_input_done(llr_job, cycle_);
           if (j.spec.abort_late) late_aborts.push_back({cycle_ + uint64_t(j.spec.abort_delay), j.seq});
           llr_job++;
           llr_beat = 0;
@@ -560,6 +564,18 @@ class Bench {
       if (refcount_[c] != 0) fail("copy " + std::to_string(c) + " still holds " + std::to_string(refcount_[c]) + " references");
     return cycle_;
   }
+
+  // A reset drops every job in the core with its references and the
+  // edge-table reads in flight. The next run sends the job list again.
+  void forget_run() {
+    for (int c = 0; c < kCopies; ++c) refcount_[c] = 0;
+    for (int s = 0; s < kSlots; ++s) et_pend_[s].clear();
+    accepted_copy_.clear();
+    result_cycle_.clear();
+    llr_hold_ = false;
+  }
+
+  std::function<void(size_t, uint64_t)> on_input_done = [](size_t, uint64_t) {};
 
   const std::vector<uint64_t>& result_cycles() const { return result_cycle_; }
   uint64_t et_stall_cycles() const { return et_stall_; }
@@ -839,6 +855,26 @@ int run_test(VerilatedContext* ctx, const std::string& test, uint32_t seed) {
   b.res_ready_pct = std::stoi(plusarg("res_pct", std::to_string(b.res_ready_pct)));
   b.bits_ready_pct = std::stoi(plusarg("bits_pct", std::to_string(b.bits_ready_pct)));
   b.et_ready_pct = std::stoi(plusarg("et_pct", std::to_string(b.et_ready_pct)));
+  b.on_input_done = [](size_t job, uint64_t cycle) { probe_set(g_probe.input_done, int(job), cycle); };
+
+  // Resets in mid-run, each followed by the whole job list again
+  const std::string reset_at = plusarg("reset_at", "");
+  for (size_t at = 0; at < reset_at.size();) {
+    size_t end = reset_at.find(',', at);
+    if (end == std::string::npos) end = reset_at.size();
+    const uint64_t offset = std::stoull(reset_at.substr(at, end - at));
+    at = end + 1;
+    b.stop_at = g_cycle + offset;
+    b.run();
+    if (b.failed()) return 1;
+    std::printf("%s: reset %llu cycles into the run, %zu results out\n", test.c_str(), (unsigned long long)offset,
+                b.result_cycles().size());
+    b.forget_run();
+    g_probe = Probes();
+    g_releases.clear();
+  }
+  b.stop_at = 0;
+
   const uint64_t cycles = b.run();
   if (b.failed()) return 1;
   if (g_edge.mismatches != 0) {

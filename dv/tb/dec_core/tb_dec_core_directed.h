@@ -40,6 +40,9 @@ struct Probes {
   std::vector<uint64_t> first_edge;
   std::vector<uint64_t> last_edge;
   std::vector<uint8_t> busy;
+  std::vector<uint8_t> fired;
+  std::vector<uint8_t> slot_empty;
+  std::vector<uint64_t> input_done;   // last LLR beat taken, per job in stream order
   std::vector<EdgeEvent> c2v;
   std::vector<EdgeEvent> dec;
   std::vector<RetireEvent> retire;
@@ -61,12 +64,20 @@ void probe_cn(int valid, int fire, int frames) {
   Probes& p = g_probe;
   if (p.busy.size() <= g_cycle) p.busy.resize(size_t(g_cycle) + 1, 0);
   p.busy[size_t(g_cycle)] = valid != 0;
+  if (p.fired.size() <= g_cycle) p.fired.resize(size_t(g_cycle) + 1, 0);
+  p.fired[size_t(g_cycle)] = fire != 0;
   for (int l = 0; l < 8; ++l) {
     if (!((fire >> l) & 1)) continue;
     const int job = p.frame_job[(frames >> (3 * l)) & 7];
     if (probe_get(p.first_edge, job) == kNever) probe_set(p.first_edge, job, g_cycle);
     probe_set(p.last_edge, job, g_cycle);
   }
+}
+
+void probe_slots(int busy) {
+  Probes& p = g_probe;
+  if (p.slot_empty.size() <= g_cycle) p.slot_empty.resize(size_t(g_cycle) + 1, 1);
+  p.slot_empty[size_t(g_cycle)] = (busy & 3) != 3;
 }
 
 void probe_stage(int kind, int frame) {
@@ -106,6 +117,7 @@ void probe_retire(int kind, const char* where, int seq) {
 
 extern "C" void spb_tb_probe_cn(int valid, int fire, int frames) { probe_cn(valid, fire, frames); }
 extern "C" void spb_tb_probe_stage(int kind, int frame) { probe_stage(kind, frame); }
+extern "C" void spb_tb_probe_slots(int busy) { probe_slots(busy); }
 extern "C" void spb_tb_probe_edge(int kind, int frame, int iter, int layer, int col, int sym) {
   probe_edge(kind, frame, iter, layer, col, sym);
 }
@@ -317,7 +329,43 @@ uint64_t idle_between(uint64_t from, uint64_t to) {
   return idle;
 }
 
+// Cycles with no edge taken into the array and a decoding slot held by no
+// frame, charged to the oldest job whose input is in and whose first edge is
+// still to come (Verification, the code-change count)
+std::vector<uint64_t> waiting_idle(size_t jobs) {
+  const auto& p = g_probe;
+  std::vector<uint64_t> idle(jobs, 0);
+  std::vector<size_t> order;
+  for (size_t i = 0; i < jobs; ++i)
+    if (probe_get(p.first_edge, int(i)) != kNever && probe_get(p.input_done, int(i)) != kNever) order.push_back(i);
+  size_t at = 0;
+  const uint64_t end = order.empty() ? 0 : probe_get(p.first_edge, int(order.back()));
+  for (uint64_t c = 0; c < end; ++c) {
+    while (at < order.size() && probe_get(p.first_edge, int(order[at])) <= c) at++;
+    if (at == order.size() || probe_get(p.input_done, int(order[at])) > c) continue;
+    const bool fired = c < p.fired.size() && p.fired[size_t(c)];
+    const bool empty = c < p.slot_empty.size() && p.slot_empty[size_t(c)];
+    if (!fired && empty) idle[order[at]]++;
+  }
+  return idle;
+}
+
 std::string cycle_text(uint64_t c) { return c == kNever ? std::string("never") : std::to_string(c); }
+
+// A committed profile at another n_m, budget 2.n_m
+std::string nm_variant(const std::string& base, int nm) {
+  const std::string name = base + "_nm" + std::to_string(nm);
+  if (!g_codes.count(name)) {
+    auto variant = std::make_shared<Code>(*code(base));
+    variant->prof.nm = nm;
+    variant->prof.budget = 2 * nm;
+    variant->prof.name = name;
+    variant->der = spb::validate(variant->prof);
+    if (variant->der.cause != spb::PROF_OK) throw std::runtime_error(name + ": profile fails validation");
+    g_codes[name] = variant;
+  }
+  return name;
+}
 
 // -----------------------------------------------------------------------------
 // Setup
@@ -473,6 +521,86 @@ bool directed_setup(const std::string& test, Bench& b, uint32_t seed) {
     const int copies[] = {6, 4, 2};
     for (size_t i = 0; i < d.codes.size(); ++i)
       b.add(given(d.codes[i], copies[i], zero_word_llr(*code(d.codes[i]), sigma, rng)));
+
+    // The 27-page frame behind a 16-page and a 12-page frame that run all
+    // their iterations, a test-code frame behind it, then a 12-page frame
+    // behind the test-code and 27-page pair
+    const std::string g12 = nm_variant("gf256_n512", 32);
+    b.add({"gf64_n682_nm32", 4, LLR_RANDOM});
+    b.add({g12, 8, LLR_RANDOM});
+    b.add(given("gf64_n682_w4full", 6, zero_word_llr(*code("gf64_n682_w4full"), sigma, rng)));
+    b.add({"testcode", 10, LLR_CLEAN});
+    b.add({g12, 8, LLR_CLEAN});
+    for (const std::string& name : {std::string("gf64_n682_nm32"), g12, std::string("gf64_n682_w4full"), std::string("testcode"), g12})
+      d.codes.push_back(name);
+    return true;
+  }
+
+  if (test == "core_stage_abort") {
+    const std::string g12 = nm_variant("gf256_n512", 32);
+    // A 16-page and a 12-page frame run all their iterations and leave 4
+    // pages free. The 12-page frames behind them stage on their 4 channel
+    // pages and wait for their C2V pages, and each is aborted there: by
+    // software during its stream, by an abort beat, and by software once
+    // staged. The 27-page frame that follows needs every page back.
+    b.add({"gf64_n682_nm32", 4, LLR_RANDOM});
+    b.add({g12, 8, LLR_RANDOM});
+    JobSpec early{g12, 8, LLR_NOISY};
+    early.abort_at = std::stoi(plusarg("abort_beat", "20"));
+    b.add(early);
+    JobSpec cut{g12, 8, LLR_NOISY};
+    cut.llr_abort = true;
+    b.add(cut);
+    JobSpec staged{g12, 8, LLR_NOISY};
+    staged.abort_late = true;
+    staged.abort_delay = std::stoi(plusarg("abort_delay", "100"));
+    b.add(staged);
+    b.add({"testcode", 10, LLR_CLEAN});
+    std::mt19937 rng(seed);
+    const std::vector<int8_t> large = zero_word_llr(*code("gf64_n682_w4full"), 0.3, rng);
+    b.add(given("gf64_n682_w4full", 6, large));
+
+    // The 27-page frame takes the slot of a short test-code frame before
+    // the 16-page frame beside it returns the pages it still needs, and is
+    // aborted while it holds the slot unmapped
+    b.add({"gf64_n682_nm32", 4, LLR_RANDOM});
+    b.add({"testcode", 10, LLR_CLEAN});
+    JobSpec in_slot = given("gf64_n682_w4full", 6, large);
+    in_slot.abort_late = true;
+    in_slot.abort_delay = std::stoi(plusarg("slot_abort_delay", "600"));
+    b.add(in_slot);
+    b.add({"testcode", 10, LLR_NOISY});
+    d.codes = {"gf64_n682_nm32", g12, g12, g12, g12, "testcode",
+               "gf64_n682_w4full", "gf64_n682_nm32", "testcode", "gf64_n682_w4full", "testcode"};
+    return true;
+  }
+
+  if (test == "core_stage_reset") {
+    const std::string g12 = nm_variant("gf256_n512", 32);
+    // The frames of the abort case without the aborts; the test list resets
+    // the core at chosen cycles and sends the jobs again after each reset
+    b.add({"gf64_n682_nm32", 4, LLR_RANDOM});
+    b.add({g12, 8, LLR_RANDOM});
+    b.add({g12, 8, LLR_NOISY});
+    b.add({"testcode", 10, LLR_CLEAN});
+    std::mt19937 rng(seed);
+    b.add(given("gf64_n682_w4full", 6, zero_word_llr(*code("gf64_n682_w4full"), 0.3, rng)));
+    d.codes = {"gf64_n682_nm32", g12, g12, "testcode", "gf64_n682_w4full"};
+    return true;
+  }
+
+  if (test == "core_eight_frames") {
+    const std::string g12 = nm_variant("gf256_n512", 32);
+    // A GF(256) frame runs all its iterations while test-code frames decode
+    // beside it and finish, so the core runs out of frame identifiers and
+    // the last jobs reuse the identifiers of earlier test-code frames
+    b.add({g12, 8, LLR_RANDOM});
+    d.codes = {g12};
+    const int behind = std::stoi(plusarg("behind", "9"));
+    for (int i = 0; i < behind; ++i) {
+      b.add({"testcode", 10, i % 2 ? LLR_NOISY : LLR_CLEAN});
+      d.codes.push_back("testcode");
+    }
     return true;
   }
 
@@ -789,6 +917,7 @@ void report_pair_wait(const std::string& test, Bench& b) {
   const Directed& d = g_directed;
   const auto& p = g_probe;
   const std::vector<uint64_t>& results = b.result_cycles();
+  const std::vector<uint64_t> idle = waiting_idle(d.codes.size());
   for (size_t i = 1; i < d.codes.size(); ++i) {
     // The former is free once the previous frame is staged and the job is in
     const uint64_t ready = std::max(i < p.accept.size() ? p.accept[i] : 0, probe_get(p.stage_done, int(i) - 1));
@@ -796,21 +925,53 @@ void report_pair_wait(const std::string& test, Bench& b) {
     const uint64_t first = probe_get(p.first_edge, int(i));
     const uint64_t prev_last = probe_get(p.last_edge, int(i) - 1);
     if (start == kNever || first == kNever || prev_last == kNever) continue;
-    std::printf("%s: %s after %s waits %llu cycles to stage (the previous result left at %s); the array idles "
-                "%llu cycles between the two frames\n",
-                test.c_str(), d.codes[i].c_str(), d.codes[i - 1].c_str(),
+    std::printf("%s: job %zu, %s after %s waits %llu cycles to stage (the previous result left at %s); the array "
+                "idles %llu cycles between the two frames, %llu with a slot empty while the job waits\n",
+                test.c_str(), i, d.codes[i].c_str(), d.codes[i - 1].c_str(),
                 (unsigned long long)(start > ready ? start - ready : 0),
                 cycle_text(i - 1 < results.size() ? results[i - 1] : kNever).c_str(),
-                (unsigned long long)(first > prev_last ? idle_between(prev_last, first) : 0));
+                (unsigned long long)(first > prev_last ? idle_between(prev_last, first) : 0),
+                (unsigned long long)idle[i]);
   }
+}
+
+// A frame that stages on its channel pages beside a 16-page and a 12-page
+// frame does so before either ends
+bool check_stage_beside(const std::string& test, size_t job) {
+  const auto& p = g_probe;
+  const uint64_t start = probe_get(p.stage_start, int(job));
+  const uint64_t ends = std::min(probe_get(p.last_edge, 0), probe_get(p.last_edge, 1));
+  std::printf("%s: job %zu staged at %s, the first of the two frames before it issued its last edge at %s\n",
+              test.c_str(), job, cycle_text(start).c_str(), cycle_text(ends).c_str());
+  if (start == kNever || start >= ends) {
+    std::printf("FAIL %s: job %zu staged only after a frame of the pair before it had finished\n", test.c_str(), job);
+    return false;
+  }
+  return true;
+}
+
+void report_waiting(const std::string& test) {
+  const Directed& d = g_directed;
+  const std::vector<uint64_t> idle = waiting_idle(d.codes.size());
+  for (size_t i = 0; i < d.codes.size(); ++i)
+    std::printf("%s: job %zu (%s), input in at %s, first edge %s, %llu idle cycles with a slot empty while it "
+                "waits\n",
+                test.c_str(), i, d.codes[i].c_str(), cycle_text(probe_get(g_probe.input_done, int(i))).c_str(),
+                cycle_text(probe_get(g_probe.first_edge, int(i))).c_str(), (unsigned long long)idle[i]);
 }
 
 // False when a check fails; prints its own FAIL lines
 bool directed_check(const std::string& test, Bench& b) {
   if (test.rfind("core_", 0) != 0) return true;
   report_frames(test, b);
+  if (test == "core_stage_abort") return check_stage_beside(test, 2);
+  if (test == "core_stage_reset") return check_stage_beside(test, 2);
+  if (test == "core_eight_frames") report_waiting(test);
   if (test == "core_squash") return check_squash(test);
-  if (test == "core_code_switch") return check_code_switch(test);
+  if (test == "core_code_switch") {
+    report_waiting(test);
+    return check_code_switch(test);
+  }
   if (test == "core_fragment") return check_fragment(test);
   if (test == "core_large_pair") report_pair_wait(test, b);
   return true;

@@ -148,3 +148,26 @@ bind spb_layer_retire tb_retire_probe u_tb_retire_probe (
   .retire_seq   (retire_seq),
   .stop         (stop)
 );
+
+// -----------------------------------------------------------------------------
+// Decoding slots held by a frame
+// -----------------------------------------------------------------------------
+module tb_slot_probe
+  import spb_pkg::*;
+(
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic [NUM_DEC_SLOTS-1:0] slot_busy
+);
+  import "DPI-C" function void spb_tb_probe_slots(input int busy);
+
+  always @(posedge clk) begin
+    if (rst_n) spb_tb_probe_slots(int'(slot_busy));
+  end
+endmodule
+
+bind spb_frame_table tb_slot_probe u_tb_slot_probe (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .slot_busy(slot_busy_q)
+);
