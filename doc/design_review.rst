@@ -90,7 +90,7 @@ The findings and their status are listed below.
      - Two frames that each need two of three regions cannot overlap, so staging the second idles the array for over 2,000 cycles at a code change.
      - high
      - 32 pages of 256 words from a free-page map through a per-frame page table, so the stated pair (16 and 12 pages) stages during the first frame wherever the free pages lie.
-     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,638 cycles to stage. dec_core_code_switch measures at most 38 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random. At every change between frames that fit together the new frame issues its first layer before the earlier frames have issued their last, so the array never idles with no frame issuing (limit 64).
+     - Open for pairs above 32 pages (Section 2): in dec_core_large_pair_wait a 16-page frame behind the 27-page frame waits 32,647 cycles to stage. dec_core_code_switch measures at most 20 idle cycles at a code change (limit 64), because a slot takes its next frame while the previous frame's last layers finish. At the tops, code_switch_random_offload and code_switch_random_inline change field, N and n_m at random and count every idle cycle with a slot empty while a job waits (Verification, Section 5).
    * - R15
      - Full-length GF(64) codes of column weight 4 need 2,728 edges, 341 table words and 6,820 message words.
      - high
@@ -116,15 +116,56 @@ The findings and their status are listed below.
      - medium
      - Measured and kept, because the decoder core sets the pace: back-to-back test-code jobs through the Offload top take 3,303 cycles per codeword with a 200-cycle memory latency (target 3,600). The HARQ lock wait path, which serialized streams never use, is removed.
      - offload_slow_memory.
+   * - R20
+     - Eight frames are in the core behind a slow GF(256) frame, one decoding beside it and the others finished and waiting for their outputs. The next job finds no free frame identifier, so one slot stays empty while the slow frame issues alone. A reused identifier could also take a slot on the mapped mark of its previous frame.
+     - target miss
+     - The mapped mark is per frame, reset, and cleared when a job is accepted. The wait for an identifier is not closed and is reported by the code-change count.
+     - dec_core_eight_frames (nine test-code frames behind a GF(256) frame of n_m 32 that runs all ten iterations, so that later jobs reuse identifiers, checked edge by edge against the model, the ninth job is accepted at cycle 48,896 when the first output leaves, and the GF(256) frame issues alone from the eighth job's last edge at cycle 13,561 to the ninth job's first edge at 49,539. The testbench sends a job's LLRs only after the core accepts it, so its count of idle cycles with a slot empty charges the ninth job 100 cycles), with the frame-table checker asserting that an accepted frame starts unmapped.
+   * - R21
+     - A frame that holds only its channel pages is aborted by software or by its LLR stream while its C2V pages are requested, or before its channel grant. A release sent for that frame while a page is taken for it leaves the page owned by a finished frame, and six such pages keep the 27-page frame from ever staging. A release valid without a pending frame returns the pages of frame 0.
+     - hang
+     - The allocator withdraws the C2V group of an aborted frame that holds no slot, or of a frame whose pages are marked for return, and moves to the next frame. The frame table releases a frame's pages only in a cycle in which the allocator is not serving it, and the release valid and the frame it names come from the same masked pending vector. The aborted frame still stages to drain its input and leaves the ready queue without a slot. A frame aborted while it holds a slot keeps its C2V group, because the slot seals only after its staged layer has issued.
+     - dec_core_stage_abort_channel (a software abort during the stream, an abort beat and a software abort after staging, each while the C2V group waits beside a 16-page and a 12-page frame, then the 27-page frame; and a 27-page frame aborted while it holds a slot unmapped). The allocator checker asserts that free and owned pages add up to 32, that no page is taken for a frame after its group was dropped and that no release names the frame being served. Aborts at every cycle from the channel grant to the mapped mark were not run.
+   * - R22
+     - A reset arrives while a frame's channel messages are being written and part of its C2V group is mapped. The page table is not reset, so a frame left mapped or staged after the reset would read stale rows.
+     - data corruption
+     - Reset clears the free-page map, the allocator's group, count and pending table write, the mapped marks and every frame state. Each row that a requester reads is written after the reset because a frame stages only after its channel group is written and issues only after its C2V group is written.
+     - dec_core_stage_reset (resets 5, 9, 14 and 22 cycles into a run, chosen from the allocator's rate of one page per cycle to fall in the first frame's channel takes, stage grant, C2V takes and mapped mark, which was not traced, and a reset 6,500 cycles into a run while the third frame writes its channel messages and its C2V group waits, each followed by the whole job list with the first job offered in the first cycle after reset), with checkers that a layer issues only for a mapped frame, that a frame is mapped holding all its pages and that every message access hits a page its frame owns.
+   * - R23
+     - The 27-page frame follows a 16-page and a 12-page frame that decode together, with a test-code frame behind it. It takes 4 of its 6 channel pages and waits, stages when one of the pair ends and maps when the other ends. The test-code frame cannot stage before then, so a slot stays empty while it stages.
+     - target miss
+     - None. Groups are served strictly in job order, which keeps the order and prevents a deadlock (serving the next channel group first would hold 33 pages). The pair is above 32 pages (R14) and its wait is reported.
+     - dec_core_large_pair_wait (the case above after the earlier 27-page case, results checked in job order, the 27-page frame waits 50,592 cycles to stage), with the allocator checker asserting that no channel group is granted and no page is taken for another frame while a C2V group is served.
+   * - R24
+     - Every committed profile of column weight 2 has E = 2N - 1, so with the channel messages at word E.w they begin one word before a page boundary. A GF(256) frame of N = 512 at n_m = 32 then needs 5 channel pages, so behind a 16-page and a 12-page frame (4 free) it stages only after one of them finishes.
+     - target miss
+     - The channel messages are placed at the end of the frame's pages (channel base P.256 - N.w), so the channel group is ceil(N.w / 256) pages and the page count is unchanged.
+     - dec_core_stage_abort_channel checks that the third 12-page frame stages before either frame of the pair ends (it stages at cycle 4,916 while the pair issues until cycle 55,834); code_switch_random_offload and code_switch_random_inline.
+   * - R25
+     - Two frames that fit together leave fewer free pages than the next frame's channel group, for example a 12-page and a 16-page frame followed by a 16-page frame, or the test code and the 27-page frame followed by a 12-page frame. The next frame stages only after one of the pair finishes, so its staging leaves a slot empty although it fits beside the other frame.
+     - target miss
+     - Open. A message memory of 40 pages would close it for pairs of up to 32 pages. Until then the case is a listed target miss with its figure.
+     - dec_core_large_pair_wait (a 12-page frame behind the test code and the 27-page frame, in this run the test-code frame ends first, so the 12-page frame stages beside the 27-page frame and waits in its slot for the pages of a 39-page pair, and the case is not shown); code_switch_random_offload and code_switch_random_inline where their orders draw such a case.
+   * - R26
+     - A staged frame whose C2V pages come from the frame in its slot could no longer take the sealed slot, so its first layer would be fetched and staged only after the sealed frame had retired, returned its pages and the C2V group had been mapped (13 cycles).
+     - target miss
+     - The frame takes a free or sealed slot before it is mapped, and the scheduler fetches and stages its first layer but holds the issue until it is mapped.
+     - dec_core_code_switch (0 idle cycles with a slot empty at every code change, and at most 20 idle cycles from the last edge of the frame that ended, against 38 before), with the scheduler checker asserting that a layer issues only for a mapped frame; code_switch_random_offload and code_switch_random_inline under the count of every idle cycle with a slot empty.
+   * - R27
+     - While the allocator maps a frame's C2V group, the staging queue already names the next frame, so an owner and page-table row written from the request port would belong to the wrong frame.
+     - data corruption
+     - In the C2V phase the owner, the table row and the index come from the frame registered at its stage grant.
+     - dec_core_stage_abort_channel and dec_core_code_switch, with the allocator checker comparing each table write with the group being served and the page ownership checker comparing every message access with the page's owner.
 
 2. Open Points
 ==============
 
-A frame pair whose pages add up to more than 32 still cannot overlap. The largest frame
-(27 pages) followed by a GF(256) frame of N = 512, column weight 4 and n_m = 32 (20 pages)
-is such a pair, and the second frame stages only after the first frame has finished
-decoding. Staging the next frame's channel messages separately from its C2V area would
-close this, and is not designed yet.
+A frame pair whose pages add up to more than 32 still cannot decode together. The
+largest frame (27 pages) followed by a GF(256) frame of N = 512, column weight 4 and
+n_m = 32 (20 pages) is such a pair. A frame stages on its channel pages and maps its C2V
+pages later (R20 to R27), so the second frame of such a pair can stage beside the first
+once its channel pages are free, but it issues its first layer only after the first
+frame has returned its pages.
 
 The core holds eight frames, and a frame returns its pages when it finishes decoding, so
 finished frames that wait for their outputs behind a long GF(256) frame no longer hold

@@ -67,7 +67,10 @@ pages of 256 words. Word address bits 2:0 select the bank. A frame needs (N + E)
 with w = 1 for n_m up to 16 and w = 2 above, rounded up to whole pages, and its pages
 can lie anywhere in the memory. Every requester addresses the frame's own message space
 with the 16-bit address below. The C2V message of edge e starts at word e.w of this
-space and the channel message of column v at word (E + v).w. Word 0 of a message holds
+space. The channel messages fill the end of the frame's pages, so the channel message of
+column v starts at word P.256 - (N - v).w, where P is the frame's page count. The gap of
+fewer than 256 words between the last C2V message and the first channel message is
+never addressed. Word 0 of a message holds
 entries 0 to 15 and the compensation value, word 1 entries 16 to 31.
 
 The fields of a message address are listed below.
@@ -99,25 +102,26 @@ page table of 8 frames by 32 entries of 5 bits, at the input queue of every requ
 The bank bits lie below the page, so translation leaves the bank unchanged, and a
 queued request keeps its physical page even if the table changes behind it.
 
-The pages of a frame form two groups. The channel group runs from page E.w / 256
-(rounded down) of the frame to its last page and holds every channel message. The C2V
-group holds the pages below the first channel page and is empty when the C2V messages
-end within page 0. The page on which the channel messages begin belongs to the channel
-group even though its lower words hold C2V messages, so the two groups together take
-exactly the pages of the frame and no address changes. The former writes only channel
-messages, and only a frame in a decoding slot reads or writes C2V messages. A frame
-therefore stages once its channel group is mapped and enters a decoding slot once its
-C2V group is mapped as well.
+The pages of a frame form two groups. The channel group holds the last N.w / 256 pages
+(rounded up) of the frame and every channel message. The C2V group holds the pages below
+it and is empty when the frame has no more pages than its channel group. The page on
+which the channel messages begin belongs to the channel group even though its lower
+words can hold C2V messages, so the two groups together take exactly the pages of the
+frame. The size of the channel group depends on N and w only. The former writes only
+channel messages, and only a frame whose first layer has issued reads or writes C2V
+messages. A frame therefore stages once its channel group is mapped and issues its first
+layer once its C2V group is mapped as well.
 
 The groups of the profiles that set the memory size are listed below. The test code has
-w = 1 and every other profile w = 2.
+w = 1 and every other profile w = 2. The weight-2 profiles end in a parity column of
+weight 1, so E = 2N - 1.
 
 ==========================================  =====  =======  =============  =========
 Profile                                     E      Pages    Channel group  C2V group
 ==========================================  =====  =======  =============  =========
-Test code, GF(64), N = 256, n_m = 16        512    3        1 (page 2)     2
-GF(256), N = 512, n_m = 32, weight 2        1,024  12       4 (8 to 11)    8
-GF(64), N = 682, n_m = 24, weight 2         1,364  16       6 (10 to 15)   10
+Test code, GF(64), N = 256, n_m = 16        511    3        1 (page 2)     2
+GF(256), N = 512, n_m = 32, weight 2        1,023  12       4 (8 to 11)    8
+GF(64), N = 682, n_m = 24, weight 2         1,363  16       6 (10 to 15)   10
 GF(256), N = 512, n_m = 32, weight 4        2,048  20       4 (16 to 19)   16
 GF(64), N = 682, n_m = 32, weight 4         2,728  27       6 (21 to 26)   21
 ==========================================  =====  =======  =============  =========
@@ -131,7 +135,10 @@ more. The frame can stage in the second cycle after it has taken the last page o
 channel group, once the table write of that page has landed. The allocator moves to the
 C2V group when the former takes the frame, and marks the frame mapped in the second
 cycle after the last page of that group. A frame with an empty C2V group is mapped when
-it stages. A staged frame takes a decoding slot, free or sealed, only once it is mapped.
+it stages. A staged frame takes a decoding slot, free or sealed, whether or not it is
+mapped. Its edge words are fetched and its first layer is staged in the lane queues, but
+the layer is issued only once the frame is mapped, so the fetch and staging of that
+layer overlap the wait for pages.
 
 The allocator and the frame table exchange the signals below. Every other unit keeps
 its ports, because the message addresses do not change.
@@ -139,7 +146,8 @@ its ports, because the message addresses do not change.
 ==================  =========  ==========================================================
 Signal              Direction  Use
 ==================  =========  ==========================================================
-req_first           to alloc   First page of the channel group, bits 12:8 of chan_base
+req_first           to alloc   First page of the channel group, the page count less the
+                               channel pages
 req_pages           to alloc   Pages of the frame, the end of the channel group
 grant_valid/take    both       Channel group mapped, former takes the frame
 c2v_busy            to table   C2V group in service, with its frame in c2v_frame
@@ -160,9 +168,12 @@ cycle and in any order. The allocator withdraws the C2V group of a frame as soon
 frame is aborted or its pages are marked for return, and moves to the channel group of
 the next frame. The frame table sends the return of a frame's pages only in a cycle in
 which the allocator is not serving that frame, so a page taken in the last cycle of the
-group is in the owner map when the owners are compared. An aborted frame that holds
-only its channel group still stages, so that its input is taken to the end, and then
-leaves the ready queue without a slot, as every aborted frame does.
+group is in the owner map when the owners are compared. The release valid and the frame
+it names come from the same pending vector with that frame masked out. An aborted frame
+that holds only its channel group still stages, so that its input is taken to the end,
+and then leaves the ready queue without a slot, as every aborted frame does. A frame
+aborted while it holds a slot keeps its C2V group in service, because the slot seals
+only after the layer it has staged has issued.
 
 Reset clears the free-page map, the allocator's group and count, the mapped marks and
 every frame state, so staging begins again with all 32 pages free. The page table is not
@@ -175,7 +186,9 @@ profile proceeds. A next frame "maps" when both of its groups fit into the free 
 so it takes a slot as soon as one is free. It "stages" when only its channel group fits,
 so it stages beside the pair and maps once a frame of the pair has returned enough
 pages. It "waits" when its channel group does not fit, so it stages only after a frame
-of the pair has finished decoding.
+of the pair has finished decoding. The table assumes that no other frame holds pages. A
+staged frame waiting for a slot holds all the pages it has mapped, so in a stream of
+jobs the next frame can find fewer pages free than the table gives.
 
 ===================  =====  ====  =========  ========  ========  ========  ========
 Frames decoding      Pages  Free  Test code  12 pages  16 pages  20 pages  27 pages
@@ -192,10 +205,14 @@ Test code, 27        30     2     stages     waits     waits     waits     waits
 ===================  =====  ====  =========  ========  ========  ========  ========
 
 The pairs 16 and 20, 12 and 27, 16 and 27, 20 and 20, 20 and 27, and 27 and 27 exceed
-32 pages and never decode together (Design Review, R14). A frame that stages beside a
-pair can still need pages from both frames of the pair, for example the 27-page frame
-beside a test-code frame and a 12-page frame, which maps only after the 12-page frame
-has finished.
+32 pages and never decode together (Design Review, R14). Every other pair of these
+profiles fits. A frame that stages beside a pair can still need pages from both frames
+of the pair, for example the 27-page frame beside a test-code frame and a 12-page frame,
+which maps only after the 12-page frame has finished. Where the cell is "waits" although
+the next frame fits beside one frame of the pair (12 and 16 followed by 16, the test code
+and 27 followed by any frame but the test code, and the 32-page pairs followed by a
+frame that fits beside one of them), its staging runs while a slot is empty (Design
+Review, R25).
 
 2.2 Staging
 -----------
@@ -211,8 +228,8 @@ hard bits, the half costs and the sorted half lists of one half symbol per cycle
 it delivers a symbol every two cycles, which is about the rate at which the lanes take
 them at n_m = 16. Each lane runs the pop-push sorter. It writes each channel message to
 the message memory and entry 0's symbol to the frame's decision buffer as the initial
-decision. A staged frame enters a decoding slot as soon as it is mapped and a slot is
-free or sealed (Section 2.4).
+decision. A staged frame enters a decoding slot as soon as a slot is free or sealed
+(Section 2.4) and issues its first layer once it is mapped.
 
 2.3 Layer pipeline
 ------------------

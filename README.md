@@ -156,13 +156,15 @@ named.
 | Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,340.6 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
 | Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,341.4 cycles per codeword | make test (throughput_testcode_inline) |
 | Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
-| Throughput, test code, decoder core alone | 3,030.6 cycles per codeword | make test (dec_core_throughput) |
+| Throughput, test code, decoder core alone | 3,008.3 cycles per codeword | make test (dec_core_throughput) |
 | Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.1 cycles on average, 152 at most, issue to last result | make test (dec_core_layer_latency) |
-| Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 38 cycles; 17 behind a long GF(256) frame | make test (dec_core_code_switch, dec_core_code_switch_long) |
+| Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 20 cycles from the last edge of the frame that ended; 24 behind a long GF(256) frame; 0 at every change under the count of idle cycles with a slot empty | make test (dec_core_code_switch, dec_core_code_switch_long) |
 | Check node array idle at a code change at the tops, counted while no frame issues layers (target at most 64) | 0 at every change: behind a long GF(256) frame on both builds, at the 13 changes of each random sequence, and at the 3 changes of the fragmented-pages case | make test (code_switch_*) |
 | Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 11 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment, code_switch_fragment_inline) |
 | Waits beside a frame issuing alone in the random code-change sequences (no target; a job that fits beside the one frame issuing waits with a slot empty, for pages, staging or its input) | Offload: 12 jobs, 308 cycles, 229 idle at the array, at most 51 on one job; Inline: 10 jobs, 11,871 cycles, 9,824 idle, at most 2,098 on one job | make test (code_switch_random_offload, code_switch_random_inline) |
-| Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,638 cycles to stage; the array idles 3,299 cycles between them | make test (dec_core_large_pair_wait) |
+| Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,647 cycles to stage; the array idles 3,289 cycles between them | make test (dec_core_large_pair_wait) |
+| The 27-page frame behind a 16-page and a 12-page frame that decode together (design review R23) | 50,592 cycles to stage, 236 idle cycles at the array with a slot empty once its input is in | make test (dec_core_large_pair_wait) |
+| Ninth job behind a GF(256) frame at n_m = 32 running ten iterations and eight test-code frames (design review R20) | accepted at cycle 48,896, when the first output frees a frame identifier; between the last edge of the eighth job (cycle 13,561) and the first edge of the ninth (49,539) the GF(256) frame issues alone | make test (dec_core_eight_frames) |
 | Edge-table stall, irregular weight-4 profile (design review R9) | 91 stalled requests of 35,168 with both frames on one copy, none on two copies | make test (dec_core_r9_one_copy, dec_core_r9_two_copies) |
 | DMA reads in flight at the Offload top (requirement eight) | 8 at a 400-cycle memory latency | make test (dma_reads_in_flight_offload) |
 | Completion record write at a 200-cycle memory latency | 205.6 cycles from AW to B, 1,056.5 cycles per job | make test (dma_record_latency_offload) |
