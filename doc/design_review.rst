@@ -140,17 +140,17 @@ The findings and their status are listed below.
      - Every committed profile of column weight 2 has E = 2N - 1, so with the channel messages at word E.w they begin one word before a page boundary. A GF(256) frame of N = 512 at n_m = 32 then needs 5 channel pages, so behind a 16-page and a 12-page frame (4 free) it stages only after one of them finishes.
      - target miss
      - The channel messages are placed at the end of the frame's pages (channel base P.256 - N.w), so the channel group is ceil(N.w / 256) pages and the page count is unchanged.
-     - dec_core_stage_abort_channel checks that the third 12-page frame stages before either frame of the pair ends (it stages at cycle 4,916 while the pair issues until cycle 55,834); code_switch_random_offload and code_switch_random_inline.
+     - dec_core_stage_abort_channel checks that the third 12-page frame stages before either frame of the pair ends (it stages at cycle 4,916 while the pair issues until cycle 55,834). In code_switch_random_inline a 12-page GF(256) frame behind a 16-page frame measures 0 idle cycles with a slot empty, where the earlier count gave 2,098 on one job of that sequence.
    * - R25
      - Two frames that fit together leave fewer free pages than the next frame's channel group, for example a 12-page and a 16-page frame followed by a 16-page frame, or the test code and the 27-page frame followed by a 12-page frame. The next frame stages only after one of the pair finishes, so its staging leaves a slot empty although it fits beside the other frame.
      - target miss
      - Open. A message memory of 40 pages would close it for pairs of up to 32 pages. Until then the case is a listed target miss with its figure.
-     - dec_core_large_pair_wait (a 12-page frame behind the test code and the 27-page frame, in this run the test-code frame ends first, so the 12-page frame stages beside the 27-page frame and waits in its slot for the pages of a 39-page pair, and the case is not shown); code_switch_random_offload and code_switch_random_inline where their orders draw such a case.
+     - code_switch_random_inline, where a 3-page frame behind two 16-page frames waits 474 idle cycles with a slot empty (known failure). In dec_core_large_pair_wait the 12-page frame behind the test code and the 27-page frame does not show the case, because the test-code frame ends first and the 12-page frame stages beside the 27-page frame.
    * - R26
      - A staged frame whose C2V pages come from the frame in its slot could no longer take the sealed slot, so its first layer would be fetched and staged only after the sealed frame had retired, returned its pages and the C2V group had been mapped (13 cycles).
      - target miss
      - The frame takes a free or sealed slot before it is mapped, and the scheduler fetches and stages its first layer but holds the issue until it is mapped.
-     - dec_core_code_switch (0 idle cycles with a slot empty at every code change, and at most 20 idle cycles from the last edge of the frame that ended, against 38 before), with the scheduler checker asserting that a layer issues only for a mapped frame; code_switch_random_offload and code_switch_random_inline under the count of every idle cycle with a slot empty.
+     - dec_core_code_switch (0 idle cycles with a slot empty at every code change, and at most 20 idle cycles from the last edge of the frame that ended, against 38 before), with the scheduler checker asserting that a layer issues only for a mapped frame; code_switch_random_offload and code_switch_random_inline under the count of every idle cycle with a slot empty measure 0 at every change but the two listed under R25 and the known failures.
    * - R27
      - While the allocator maps a frame's C2V group, the staging queue already names the next frame, so an owner and page-table row written from the request port would belong to the wrong frame.
      - data corruption
@@ -169,18 +169,16 @@ frame has returned its pages.
 
 The core holds eight frames, and a frame returns its pages when it finishes decoding, so
 finished frames that wait for their outputs behind a long GF(256) frame no longer hold
-back the next job (dec_core_code_switch_long measures 17 idle cycles). A job still waits
-for pages when the frames decoding and staged before it fill the message memory, even
-though it fits beside the frame it follows. The tops count idle at a code change only
-while no frame is issuing layers, so a wait during which the other slot's frame still
-issues is not counted against the limit. The code-change tests print such waits without
-a limit: the cycles in which a job waits with a decoding slot empty while a frame it fits
-beside issues alone, and the idle cycles at the array among them. A wait of this kind can
-be for pages, for staging or for the job's input, and job 1, which stages behind job 0 as
-the pipeline fills, is left out. In code_switch_random_offload 12 jobs wait 308 cycles in
-all, 229 of them idle, and at most 51 idle cycles fall on one job. In
-code_switch_random_inline 10 jobs wait 11,871 cycles, 9,824 of them idle, with at most
-2,098 on one job.
+back the next job (dec_core_code_switch_long measures 24 idle cycles). The code-change
+tests at the tops count every idle cycle in which a decoding slot is empty while a job
+whose input is in waits (Verification, Section 5). Under that count every change of the
+five tests measures 0 but two kinds. The second job of a sequence stages only after the
+first, because one former stages one frame at a time, so its staging runs while slot 1 is
+empty (395 cycles in code_switch_behind_gf256 on both builds, 519 and 382 in
+code_switch_random, 2,306 in code_switch_fragment_inline). A frame whose channel group
+does not fit beside a pair that fits stages only after a frame of the pair ends (R25, 474
+cycles in code_switch_random_inline). The five tests are known failures with these
+figures. A second former, or a message memory of 40 pages for R25, was not designed.
 
 Frames finish out of job order, so the free pages can be split into short runs. A frame
 maps its pages through the page table and stages as soon as the free pages number at
@@ -192,5 +190,6 @@ the copy release at the core's port and counts the idle cycles at the check node
 from the cycle at which the free total covers the waiting frame to its first layer,
 while fewer than two earlier frames issue layers. It measures 12 cycles (limit 64), and
 code_switch_fragment_inline, the same case at the Inline top with six iterations of the
-GF(256) frame, measures 11. With contiguous page runs, before the page table, the two
+GF(256) frame, measures 0 for that frame under the count of Verification, Section 5
+(11 under the earlier count). With contiguous page runs, before the page table, the two
 tests measured 2,821 and 2,975 cycles and code_switch_random_offload 1,887.

@@ -122,7 +122,7 @@ test compares each result with the model bit for bit (Section 3).
      - passes
    * - About 100 Mbit/s of decoded information at 10 iterations
      - Section 5 below
-     - Follows from throughput_testcode (768 information bits per 3,340.6 cycles, 110.4
+     - Follows from throughput_testcode (768 information bits per 3,307.0 cycles, 111.5
        Mbit/s at 480 MHz)
      - partly. The tops meet 480 MHz in synthesis before placement only (Section 7)
 
@@ -285,18 +285,19 @@ The four targets of the statement of work are given below with their limits.
    * - Test code (GF(64), N = 256, rate 1/2, column weight 2, row weight 4, n_m = 16,
        10 iterations) at most 3,600 cycles per codeword back to back
      - throughput_testcode_offload (200-cycle memory), throughput_testcode_inline
-     - 3,340.6 and 3,341.4 cycles
+     - 3,307.0 and 3,306.8 cycles
      - passes
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles
      - dec_core_code_switch, dec_core_code_switch_long, code_switch_behind_gf256_offload,
        code_switch_behind_gf256_inline, code_switch_random_inline,
        code_switch_random_offload, dec_core_fragment, code_switch_fragment_inline
-     - At most 38 cycles in the core and 12 behind free pages split into short runs;
-       0 at every change at the tops
-     - passes. The top-level tests count idle cycles only while no frame issues layers,
-       so gaps between the layers of a frame that issues alone while the next one waits
-       are printed without a limit
+     - At most 20 cycles in the core and 12 behind free pages split into short runs. At
+       the tops 0 at every change but the change to the second job (395, 519, 382 and
+       2,306 cycles) and one change behind two 16-page frames in code_switch_random_inline
+       (474 cycles)
+     - listed miss. The five top-level code_switch tests count every idle cycle with a slot
+       empty (below) and are known failures
    * - 10,000 frames with random commits every 20 to 80 frames, none lost, duplicated or
        mismatched
      - make soak (soak_offload and soak_inline at 10,000 frames). The soak tests run 200

@@ -153,15 +153,14 @@ named.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,340.6 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
-| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,341.4 cycles per codeword | make test (throughput_testcode_inline) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,307.0 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
+| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,306.8 cycles per codeword | make test (throughput_testcode_inline) |
 | Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword | make test (throughput_random_offload, throughput_random_inline) |
 | Throughput, test code, decoder core alone | 3,008.3 cycles per codeword | make test (dec_core_throughput) |
 | Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.1 cycles on average, 152 at most, issue to last result | make test (dec_core_layer_latency) |
 | Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 20 cycles from the last edge of the frame that ended; 24 behind a long GF(256) frame; 0 at every change under the count of idle cycles with a slot empty | make test (dec_core_code_switch, dec_core_code_switch_long) |
-| Check node array idle at a code change at the tops, counted while no frame issues layers (target at most 64) | 0 at every change: behind a long GF(256) frame on both builds, at the 13 changes of each random sequence, and at the 3 changes of the fragmented-pages case | make test (code_switch_*) |
-| Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 11 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment, code_switch_fragment_inline) |
-| Waits beside a frame issuing alone in the random code-change sequences (no target; a job that fits beside the one frame issuing waits with a slot empty, for pages, staging or its input) | Offload: 12 jobs, 308 cycles, 229 idle at the array, at most 51 on one job; Inline: 10 jobs, 11,871 cycles, 9,824 idle, at most 2,098 on one job | make test (code_switch_random_offload, code_switch_random_inline) |
+| Check node array idle at a code change at the tops, every cycle with a decoding slot empty while a job whose input is in waits (target at most 64, Verification, Section 5) | 0 at every change but these: the change to the second job, 395 cycles behind the GF(256) frame on both builds, 519 (Offload) and 382 (Inline) in the random sequences, 2,306 in the fragmented-pages case; 474 at one change of the random Inline sequence behind two 16-page frames | make test (code_switch_*) |
+| Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 0 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment, code_switch_fragment_inline) |
 | Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,647 cycles to stage; the array idles 3,289 cycles between them | make test (dec_core_large_pair_wait) |
 | The 27-page frame behind a 16-page and a 12-page frame that decode together (design review R23) | 50,592 cycles to stage, 236 idle cycles at the array with a slot empty once its input is in | make test (dec_core_large_pair_wait) |
 | Ninth job behind a GF(256) frame at n_m = 32 running ten iterations and eight test-code frames (design review R20) | accepted at cycle 48,896, when the first output frees a frame identifier; between the last edge of the eighth job (cycle 13,561) and the first edge of the ninth (49,539) the GF(256) frame issues alone | make test (dec_core_eight_frames) |
@@ -355,7 +354,10 @@ with their failure messages and do not fail `make test`.
 
 | Item | Reason |
 | --- | --- |
-| Jobs wait beside a frame issuing alone | The code-change tests count idle cycles at the check node array only while no frame issues layers. A job that fits beside the one frame still issuing can wait with a decoding slot empty, for pages, staging or its input, which the tests print without a limit: 308 cycles (229 idle) over 12 jobs of code_switch_random_offload and 11,871 cycles (9,824 idle, 2,098 on one job) over 10 jobs of code_switch_random_inline. The tests do not tell the three causes apart. |
+| The second job stages behind the first | One former stages one frame at a time, so the second job of a sequence stages only after the first, and its staging runs while slot 1 is empty and the first frame issues alone. The code-change tests count these cycles: 395 in code_switch_behind_gf256_offload and code_switch_behind_gf256_inline, 519 in code_switch_random_offload, 382 in code_switch_random_inline and 2,306 in code_switch_fragment_inline (limit 64). The five tests are known failures. |
+| A next frame whose channel pages do not fit beside a pair that fits | When two decoding frames leave fewer free pages than the next frame's channel group, the next frame stages only after one of them ends, although it fits beside the other (Design Review R25). code_switch_random_inline shows it behind two 16-page frames: 474 idle cycles for a 3-page frame. |
+| The next job waits for a frame identifier | Eight frames behind a slow GF(256) frame use every identifier, so the ninth job is accepted only when the first output leaves, while the GF(256) frame issues alone (Design Review R20). In dec_core_eight_frames the ninth job is accepted at cycle 48,896 and the slow frame issues alone from cycle 13,561 to 49,539. The decoder core testbench sends a job's LLRs only after the core accepts the job, so its count of idle cycles with a slot empty does not show this wait. No top-level test runs this case. |
+| A frame in a slot before it is mapped counts as holding the slot | A staged frame takes a free or sealed slot before its C2V pages are mapped, so the code-change count stops at slot entry even though its first layer waits for pages. For pairs of at most 32 pages the wait is the 13 cycles of the allocator; above 32 pages it lasts until the other frame ends (dec_core_large_pair_wait: a 12-page frame waits in its slot beside the 27-page frame while the array idles 36,429 cycles, 78 of them counted). |
 | Frame pairs above 32 pages cannot overlap | Design review R14; the second frame stages when the first finishes decoding (dec_core_large_pair_wait, 32,638 cycles to stage). |
 | spb_layer_sched has 23 ps of margin at its own ports | The worst path of the unit alone runs port to port from the frame input through the frame select and channel-base add of spb_former_write to the former's write address (register to register +843 ps). It does not exist in the linked tops. A register on that port would remove it. |
 | C2V write queue | Each lane's C2V write passes a two-entry queue in spb_c2v_write, which removed the port-to-port path of spb_layer_sched and costs about 18,700 cells (spb_c2v_write 27,540, was 8,825) and one cycle of write latency. The test-code throughput went from 3,301 to 3,341 cycles per codeword with the page table and the queue; the share of each was not measured. |
@@ -367,7 +369,7 @@ with their failure messages and do not fail `make test`.
 | Completion record writes and HARQ streams are one at a time | Measured within the throughput target (a record write takes 206 cycles at a 200-cycle latency); the HARQ lock wait path was removed because streams are serialized. |
 | Weight-4 columns lose about 0.7 dB against BP | Algorithm, Section 10: the max-log arithmetic has no correction of the listed costs, and the offset cannot recover it (a float min-sum decoder shows the same loss). |
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
-| Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,340.6 cycles per codeword gives 110.4 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
+| Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,307.0 cycles per codeword gives 111.5 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
 | Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 646.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
 | Soak of 10,000 frames on this release's RTL not run | 5,000 frames per build passed on this RTL and 10,000 per build on the RTL before the page table; the longer run did not fit the time before landing. |
 | Soak on short codes | make soak commits profiles of N = 16 to 32 with n_m 8 or 12; full-length codes change under traffic only in the shorter code-change and corner tests. |
