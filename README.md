@@ -358,7 +358,7 @@ with their failure messages and do not fail `make test`.
 | A next frame whose channel pages do not fit beside a pair that fits | When two decoding frames leave fewer free pages than the next frame's channel group, the next frame stages only after one of them ends, although it fits beside the other (Design Review R25). code_switch_random_inline shows it behind two 16-page frames: 474 idle cycles for a 3-page frame. |
 | The next job waits for a frame identifier | Eight frames behind a slow GF(256) frame use every identifier, so the ninth job is accepted only when the first output leaves, while the GF(256) frame issues alone (Design Review R20). In dec_core_eight_frames the ninth job is accepted at cycle 48,896 and the slow frame issues alone from cycle 13,561 to 49,539. The decoder core testbench sends a job's LLRs only after the core accepts the job, so its count of idle cycles with a slot empty does not show this wait. No top-level test runs this case. |
 | A frame in a slot before it is mapped counts as holding the slot | A staged frame takes a free or sealed slot before its C2V pages are mapped, so the code-change count stops at slot entry even though its first layer waits for pages. For pairs of at most 32 pages the wait is the 13 cycles of the allocator; above 32 pages it lasts until the other frame ends (dec_core_large_pair_wait: a 12-page frame waits in its slot beside the 27-page frame while the array idles 36,429 cycles, 78 of them counted). |
-| Frame pairs above 32 pages cannot overlap | Design review R14; the second frame stages when the first finishes decoding (dec_core_large_pair_wait, 32,638 cycles to stage). |
+| Frame pairs above 32 pages cannot overlap | Design review R14; the second frame stages once its channel pages are free and issues only after the first frame has returned its pages (dec_core_large_pair_wait: a 16-page frame behind the 27-page frame waits 32,647 cycles to stage). |
 | spb_layer_sched has 23 ps of margin at its own ports | The worst path of the unit alone runs port to port from the frame input through the frame select and channel-base add of spb_former_write to the former's write address (register to register +843 ps). It does not exist in the linked tops. A register on that port would remove it. |
 | C2V write queue | Each lane's C2V write passes a two-entry queue in spb_c2v_write, which removed the port-to-port path of spb_layer_sched and costs about 18,700 cells (spb_c2v_write 27,540, was 8,825) and one cycle of write latency. The test-code throughput went from 3,301 to 3,341 cycles per codeword with the page table and the queue; the share of each was not measured. |
 | Message memory of 2.1 Mbit against about 1.3 Mbit in the requirements | One frame of the largest profile needs 1.75 Mbit (Microarchitecture, Section 4). |
