@@ -361,6 +361,11 @@ The corner cases of the statement of work and the reset rules are listed below.
    * - Block reset without cutting an AXI transfer (CTRL.ENABLE and STATUS.IDLE)
      - dma_idle_offload
      - passes
+   * - A frame that holds only its channel pages is aborted, or the core is reset while
+       frames stage and map their pages
+     - dec_core_stage_abort_channel, dec_core_stage_reset (decoder core only)
+     - partly. The resets fall at five chosen cycles, and the aborts at three points of
+       the staging and one in a slot
 
 The simultaneous requests of the Interface Specification, Section 8, are covered as
 follows.
