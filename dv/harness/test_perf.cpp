@@ -357,11 +357,11 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
     }
     const uint64_t emptied = f.emptied[job];
     const uint64_t idle = f.idle[job];
+    const std::string first_idle = idle ? std::to_string(emptied + offset) : std::string("none");
     std::printf("job %zu (%s, %d pages): the earlier frames free enough pages by %llu, the first idle cycle with a "
-                "slot empty at %llu, first edge %llu, %llu idle cycles at the array while it waits with a slot empty\n",
+                "slot empty at %s, first edge %llu, %llu idle cycles at the array while it waits with a slot empty\n",
                 job, job_prof[job].name.c_str(), pages(job_prof[job]), (unsigned long long)(cover + offset),
-                (unsigned long long)(emptied + offset), (unsigned long long)(seen[job].first_edge + offset),
-                (unsigned long long)idle);
+                first_idle.c_str(), (unsigned long long)(seen[job].first_edge + offset), (unsigned long long)idle);
     if (kMessagePages - held < pages(job_prof[job]) || (idle > 0 && cover >= emptied))
       fail("job %zu does not find its pages free before a decoding slot empties", job);
     if (idle > kSwitchIdleLimit)
