@@ -126,7 +126,7 @@ test compares each result with the model bit for bit (Section 3).
      - listed miss. abort_wb_data_offload fails: the job completes CONVERGED
    * - About 100 Mbit/s of decoded information at 10 iterations
      - Section 5 below
-     - Follows from throughput_testcode (768 information bits per 3,340.6 cycles, 110.4
+     - Follows from throughput_testcode (768 information bits per 3,307.0 cycles, 111.5
        Mbit/s at 480 MHz)
      - partly. The tops meet 480 MHz in synthesis before placement only (Section 7)
 
@@ -293,7 +293,8 @@ The four targets of the statement of work are given below with their limits.
        throughput_testcode_lat500_offload (500-cycle memory),
        throughput_testcode_harq_offload (200-cycle memory, with 14 of the 22 jobs
        retransmissions that combine with their HARQ buffers)
-     - 3,340.6, 3,341.4, 3,332.8 and 3,338.4 cycles
+     - 3,307.0, 3,306.8, 3,332.8 and 3,338.4 cycles (the last two on the RTL before the
+       staging change)
      - passes
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles
@@ -301,11 +302,12 @@ The four targets of the statement of work are given below with their limits.
        code_switch_behind_gf256_inline, code_switch_random_offload and dec_core_fragment
        in make test, code_switch_random_inline and code_switch_fragment_inline in make
        measure
-     - At most 38 cycles in the core and 12 behind free pages split into short runs;
-       0 at every change at the tops
-     - passes. The top-level tests count idle cycles only while no frame issues layers,
-       so gaps between the layers of a frame that issues alone while the next one waits
-       are printed without a limit
+     - At most 20 cycles in the core and 12 behind free pages split into short runs. At
+       the tops 0 at every change but the change to the second job (395, 519, 382 and
+       2,306 cycles) and one change behind two 16-page frames in code_switch_random_inline
+       (474 cycles)
+     - listed miss. The five top-level code_switch tests count every idle cycle with a slot
+       empty (below) and are known failures
    * - 10,000 frames with random commits every 20 to 80 frames, none lost, duplicated or
        mismatched
      - make soak (soak_offload and soak_inline at 10,000 frames). soak_offload runs 150
@@ -325,6 +327,18 @@ The four targets of the statement of work are given below with their limits.
      - make accuracy. accuracy_quick runs one point of 300 frames in make test
      - 0.350 dB (interval 0.268 to 0.435)
      - outside CI. The interval reaches past 0.4 dB
+
+The code-change tests at the tops (code_switch_*) count, for every job, the cycles in
+which no lane takes an edge into the check node array while a decoding slot is held by
+no frame and the job waits. A job waits from the cycle its input has fully arrived at
+the block's port (the last LLR beat taken in Inline, the last read data beat of its
+input buffer received in Offload) to the cycle its first edge enters the array,
+whatever it waits for (frame identifier, pages, staging, tables, edge words). A cycle
+in which several jobs wait is charged to the oldest. At a code change the count is held
+to 64 cycles when the new frame and the frame in the other slot when the new frame takes
+its slot need at most 32 pages together, and it is printed for every other job. A slot
+whose frame is sealed and still retiring its last layers is held by that frame. The
+decoder core tests print the same count from the testbench's own port.
 
 6. Corner Cases and Resets
 ==========================
@@ -379,6 +393,11 @@ The corner cases of the statement of work and the reset rules are listed below.
        with it cleared while four descriptors wait, and with acceptance on)
      - listed miss. status_idle_fetch_offload fails: IDLE reads 1 between a doorbell
        and the AR of its descriptor fetch
+   * - A frame that holds only its channel pages is aborted, or the core is reset while
+       frames stage and map their pages
+     - dec_core_stage_abort_channel, dec_core_stage_reset (decoder core only)
+     - partly. The resets fall at five chosen cycles, and the aborts at three points of
+       the staging and one in a slot
 
 The simultaneous requests of the Interface Specification, Section 8, are covered as
 follows.
