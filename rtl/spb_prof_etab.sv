@@ -4,7 +4,9 @@
 
 module spb_prof_etab
   import spb_pkg::*;
-(
+#(
+  parameter int COPIES = NUM_COPIES
+) (
   input logic clk,
   input logic rst_n,
 
@@ -25,7 +27,7 @@ module spb_prof_etab
   output spb_etab_word_t               reg_rdata,
 
   // Copies held by the two channels, closed to the read ports
-  input logic [NUM_COPIES-1:0] copy_owned,
+  input logic [COPIES-1:0] copy_owned,
 
   // Read ports
   input  logic           [NUM_ETAB_PORTS-1:0]              et_req_valid,
@@ -37,6 +39,13 @@ module spb_prof_etab
 );
 
   localparam int PORT_W = $clog2(NUM_ETAB_PORTS);
+  localparam int SEL_W = $clog2(COPIES);
+
+  // A copy is selected by the low bits of its number. A request that names a
+  // copy past COPIES is never granted.
+  if ((COPIES & (COPIES - 1)) != 0 || COPIES < 2 || COPIES > NUM_COPIES) begin : g_size_check
+    $error("spb_prof_etab: COPIES must be a power of two from 2 to NUM_COPIES");
+  end
 
   // ---------------------------------------------------------------------------
   // Out of reset
@@ -56,13 +65,13 @@ module spb_prof_etab
   // ---------------------------------------------------------------------------
   // Ports that name the same copy in one cycle are served round robin, from
   // the port after the one served last on that copy.
-  logic [NUM_COPIES-1:0][PORT_W-1:0]           last_port_q;
-  logic [NUM_COPIES-1:0]                       copy_grant;
-  logic [NUM_COPIES-1:0][PORT_W-1:0]           copy_port;
-  logic [NUM_COPIES-1:0][NUM_ETAB_PORTS-1:0]   copy_wants;
+  logic [COPIES-1:0][PORT_W-1:0]           last_port_q;
+  logic [COPIES-1:0]                       copy_grant;
+  logic [COPIES-1:0][PORT_W-1:0]           copy_port;
+  logic [COPIES-1:0][NUM_ETAB_PORTS-1:0]   copy_wants;
 
   always_comb begin
-    for (int c = 0; c < NUM_COPIES; c++) begin
+    for (int c = 0; c < COPIES; c++) begin
       for (int p = 0; p < NUM_ETAB_PORTS; p++) begin
         copy_wants[c][p] = et_req_valid[p] && et_req_copy[p] == COPY_W'(unsigned'(c));
       end
@@ -83,7 +92,7 @@ module spb_prof_etab
     end
 
     for (int p = 0; p < NUM_ETAB_PORTS; p++) begin
-      et_req_ready[p] = copy_grant[et_req_copy[p]] && copy_port[et_req_copy[p]] == PORT_W'(unsigned'(p));
+      et_req_ready[p] = copy_grant[et_req_copy[p][SEL_W-1:0]] && copy_port[et_req_copy[p][SEL_W-1:0]] == PORT_W'(unsigned'(p));
     end
   end
 
@@ -91,7 +100,7 @@ module spb_prof_etab
     if (!rst_n) begin
       last_port_q <= '0;
     end else begin
-      for (int c = 0; c < NUM_COPIES; c++) begin
+      for (int c = 0; c < COPIES; c++) begin
         if (copy_grant[c]) begin
           last_port_q[c] <= copy_port[c];
         end
@@ -102,14 +111,14 @@ module spb_prof_etab
   // ---------------------------------------------------------------------------
   // RAMs
   // ---------------------------------------------------------------------------
-  logic [NUM_COPIES-1:0]                ram_req;
-  logic [NUM_COPIES-1:0]                ram_we;
-  logic [NUM_COPIES-1:0][ETAB_AW-1:0]   ram_addr;
-  spb_etab_word_t [NUM_COPIES-1:0]      ram_wdata;
-  spb_etab_word_t [NUM_COPIES-1:0]      ram_rdata;
+  logic [COPIES-1:0]                ram_req;
+  logic [COPIES-1:0]                ram_we;
+  logic [COPIES-1:0][ETAB_AW-1:0]   ram_addr;
+  spb_etab_word_t [COPIES-1:0]      ram_wdata;
+  spb_etab_word_t [COPIES-1:0]      ram_rdata;
 
   always_comb begin
-    for (int c = 0; c < NUM_COPIES; c++) begin
+    for (int c = 0; c < COPIES; c++) begin
       ram_req[c]   = 1'b0;
       ram_we[c]    = 1'b0;
       ram_addr[c]  = et_req_addr[copy_port[c]];
@@ -129,7 +138,7 @@ module spb_prof_etab
     end
   end
 
-  for (genvar c = 0; c < NUM_COPIES; c++) begin : g_copy
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
     spb_ram #(
       .DEPTH(ETAB_DEPTH),
       .WIDTH(ETAB_WORD_W)
@@ -143,8 +152,8 @@ module spb_prof_etab
     );
   end
 
-  assign val_rdata = ram_rdata[val_copy];
-  assign reg_rdata = ram_rdata[reg_copy];
+  assign val_rdata = ram_rdata[val_copy[SEL_W-1:0]];
+  assign reg_rdata = ram_rdata[reg_copy[SEL_W-1:0]];
 
   // ---------------------------------------------------------------------------
   // Read responses
@@ -170,7 +179,7 @@ module spb_prof_etab
         rsp_copy_q[p] <= et_req_copy[p];
       end
       if (rsp_pending_q[p]) begin
-        et_rsp_data[p] <= ram_rdata[rsp_copy_q[p]];
+        et_rsp_data[p] <= ram_rdata[rsp_copy_q[p][SEL_W-1:0]];
       end
     end
   end

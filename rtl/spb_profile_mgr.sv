@@ -598,7 +598,9 @@ module spb_profile_mgr
     end
   end
 
-  spb_prof_etab u_etab (
+  spb_prof_etab #(
+    .COPIES(NUM_COPIES)
+  ) u_etab (
     .clk         (clk),
     .rst_n       (rst_n),
     .val_req     (val_ram_req),
