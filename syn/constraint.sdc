@@ -1,5 +1,5 @@
 # =============================================================================
-# constraint.sdc : 480 MHz clock and port delays
+# constraint.sdc : 480 MHz clock, port delays, drive and load
 # =============================================================================
 
 # The time unit is the picosecond. The flow takes abc's delay target from a
@@ -18,25 +18,46 @@ set output_min 0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Clock uncertainty
+# The margins stand for source jitter and for the clock tree between units,
+# which a unit laid out alone does not see. They hold at every stage and
+# corner.
+set setup_uncertainty 50
+set hold_uncertainty  20
+
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
+
 set data_inputs [all_inputs -no_clocks]
+
+# Port drive and load
+# Inputs are driven by the platform's synthesis driver cell, and outputs carry
+# the load that the platform gives synthesis (ABC_LOAD_IN_FF, in fF).
+set driving_cell BUFx2_ASAP7_75t_R
+set driving_pin  Y
+set output_load  3.898
+
+set_driving_cell -lib_cell $driving_cell -pin $driving_pin $data_inputs
+set_load $output_load [all_outputs]
 
 # Port clock reference
 # The flops that drive and receive a unit's ports sit on the same clock tree
 # as the unit's own flops. Port delays are therefore counted from the clock
 # arrival at one of the unit's flops (the first clock pin by name), so after
 # clock tree synthesis they carry the unit's own insertion delay at each
-# corner. Against the ideal edge, the minimum input delay would have to cover
-# the whole insertion delay with hold buffers. Before clock tree synthesis the
-# clock is ideal and the reference adds nothing.
+# corner. Before clock tree synthesis the clock is ideal and the reference
+# adds nothing. A unit without a flop stops here, because its port delays
+# would otherwise fall back to the ideal edge and its hold checks would lose
+# the insertion delay.
 set reference_names {}
 foreach pin [get_pins -quiet -filter "is_clock" -of_objects \
     [get_cells -quiet -filter "ref_name !~ fake*" [all_registers -cells]]] {
   lappend reference_names [get_full_name $pin]
 }
-set reference {}
-if {[llength $reference_names]} {
-  set reference [list -reference_pin [get_pins [lindex [lsort $reference_names] 0]]]
+if {![llength $reference_names]} {
+  error "constraint.sdc: no flop to serve as the port clock reference"
 }
+set reference [list -reference_pin [get_pins [lindex [lsort $reference_names] 0]]]
 
 set_input_delay  -max $input_max  -clock clk {*}$reference $data_inputs
 set_input_delay  -min $input_min  -clock clk {*}$reference $data_inputs
