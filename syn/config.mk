@@ -59,3 +59,28 @@ export MACRO_PLACE_HALO = 2 2
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# Pin-bound units
+# syn/flow.sh hands the floorplan the unit's pin count (SPB_PINS) and cell
+# area (SPB_CELL_AREA). Where the pins need more die edge than the utilization
+# gives, the die is a square sized from the pins instead. The pin placer puts
+# a pin on every second M4 or M5 track (96 nm), and a quarter of the edge is
+# kept spare for the corners and the placer's spread.
+SPB_PIN_PITCH_UM   = 0.096
+SPB_PIN_SPARE      = 1.25
+SPB_CORE_MARGIN_UM = 2
+
+ifneq ($(strip $(SPB_PINS)),)
+  SPB_DIE_SIDE_UM := $(shell awk -v pins=$(SPB_PINS) -v area=$(SPB_CELL_AREA) \
+    -v utilization=$(CORE_UTILIZATION) -v pitch=$(SPB_PIN_PITCH_UM) \
+    -v spare=$(SPB_PIN_SPARE) -v margin=$(SPB_CORE_MARGIN_UM) \
+    'BEGIN { pin_side = pins * pitch * spare / 4; \
+             core_side = sqrt(area * 100 / utilization) + 2 * margin; \
+             if (pin_side > core_side) printf "%d", pin_side + 1 }')
+  ifneq ($(SPB_DIE_SIDE_UM),)
+    SPB_CORE_END_UM := $(shell echo $$(($(SPB_DIE_SIDE_UM) - $(SPB_CORE_MARGIN_UM))))
+    export CORE_UTILIZATION =
+    export DIE_AREA  = 0 0 $(SPB_DIE_SIDE_UM) $(SPB_DIE_SIDE_UM)
+    export CORE_AREA = $(SPB_CORE_MARGIN_UM) $(SPB_CORE_MARGIN_UM) $(SPB_CORE_END_UM) $(SPB_CORE_END_UM)
+  endif
+endif
