@@ -173,8 +173,11 @@ accuracy:
 # -----------------------------------------------------------------------------
 # UNIT=<module> runs one unit. Without it, make synth synthesizes both builds
 # block by block and times each linked in OpenSTA (syn/hier.py), and make pnr
-# lays out every unit of syn/units.txt. The OpenROAD flow writes into a build
-# folder outside the repository (SYN_WORK, /tmp/spb_syn by default).
+# lays out every unit of syn/units.txt, PNR_JOBS (3) at a time within
+# PNR_MEMORY_GB (24). Synthesis stops after SYN_TIMEOUT (2,400 s) and a layout
+# after PNR_TIMEOUT (10,800 s). SYN_REDUCED=1 synthesizes a reduced unit at the
+# parameters of its line. The OpenROAD flow writes into a build folder outside
+# the repository (SYN_WORK, /tmp/spb_syn by default).
 UNIT ?=
 
 synth pnr:

@@ -12,12 +12,14 @@ if [[ $step != synth && $step != pnr ]]; then
   exit 2
 fi
 
-# Every flow call is stopped after SYN_TIMEOUT seconds. A design past 40,000
-# cells is not laid out whole, but unit by unit.
+# Synthesis and every report are stopped after SYN_TIMEOUT seconds, the
+# layout of a unit after PNR_TIMEOUT seconds. A design past 40,000 cells is not
+# laid out whole, but unit by unit.
 root=$(cd "$(dirname "$0")/.." && pwd -P)
 work_root=${SYN_WORK:-/tmp/spb_syn}
 cores=${NUM_CORES:-3}
 run_limit=${SYN_TIMEOUT:-2400}
+layout_limit=${PNR_TIMEOUT:-10800}
 layout_cells_max=40000
 
 fail() {
@@ -48,28 +50,112 @@ export TERM=${TERM:-dumb}
 # -----------------------------------------------------------------------------
 # Layout list
 # -----------------------------------------------------------------------------
-# syn/units.txt names how every module of both builds is laid out. make pnr
-# without a unit lays out each whole and reduced unit in list order, going on
-# past a failure, and fails if any of them failed.
+# syn/units.txt names how every module of both builds is laid out. A whole or
+# reduced unit carries its expected cell count, which orders make pnr and
+# sets its memory share.
 unit_list=$root/syn/units.txt
-declare -A unit_mode unit_args
+declare -A unit_mode unit_args unit_cells
 unit_order=()
-if [[ $step == pnr ]]; then
-  [[ -f $unit_list ]] || fail "layout list syn/units.txt missing"
-  while read -r name mode args; do
-    [[ -z $name || $name == \#* ]] && continue
-    [[ -f $root/rtl/$name.sv ]] || fail "syn/units.txt: no module file rtl/$name.sv"
-    [[ -z ${unit_mode[$name]:-} ]] || fail "syn/units.txt: $name listed twice"
-    case $mode in
-      whole) [[ -z $args ]] || fail "syn/units.txt: $name is whole but has '$args'" ;;
-      reduced | split | within) [[ -n $args ]] || fail "syn/units.txt: $name is $mode with nothing after it" ;;
-      *) fail "syn/units.txt: $name has unknown layout '$mode'" ;;
-    esac
-    unit_mode[$name]=$mode
-    unit_args[$name]=$args
-    unit_order+=("$name")
-  done <"$unit_list"
-fi
+[[ -f $unit_list ]] || fail "layout list syn/units.txt missing"
+while read -r name mode args; do
+  [[ -z $name || $name == \#* ]] && continue
+  [[ -f $root/rtl/$name.sv ]] || fail "syn/units.txt: no module file rtl/$name.sv"
+  [[ -z ${unit_mode[$name]:-} ]] || fail "syn/units.txt: $name listed twice"
+  case $mode in
+    whole | reduced)
+      read -r count args <<<"$args"
+      [[ $count =~ ^[0-9]+$ ]] || fail "syn/units.txt: $name is $mode without a cell count"
+      unit_cells[$name]=$count
+      if [[ $mode == whole && -n $args ]]; then
+        fail "syn/units.txt: $name is whole but has '$args'"
+      fi
+      if [[ $mode == reduced && -z $args ]]; then
+        fail "syn/units.txt: $name is reduced with no parameters"
+      fi
+      ;;
+    split | within) [[ -n $args ]] || fail "syn/units.txt: $name is $mode with nothing after it" ;;
+    *) fail "syn/units.txt: $name has unknown layout '$mode'" ;;
+  esac
+  unit_mode[$name]=$mode
+  unit_args[$name]=$args
+  unit_order+=("$name")
+done <"$unit_list"
+
+# -----------------------------------------------------------------------------
+# Layout of the whole list
+# -----------------------------------------------------------------------------
+# PNR_JOBS units (3) are laid out at a time, largest first, so the units most
+# likely to run long or fail start early. Each runs on NUM_CORES cores (2
+# unless set). A unit is started only while the memory shares of the running
+# units stay within PNR_MEMORY_GB (24), and a smaller unit may start ahead of
+# one that does not fit. The share is scaled from 18 GB at 60,000 cells, at
+# least 1 GB. A unit whose share alone is past the limit runs by itself.
+memory_share() {
+  local share=$((($1 * 18 + 59999) / 60000))
+  echo $((share < 1 ? 1 : share))
+}
+
+batch_units() {
+  local jobs=${PNR_JOBS:-3}
+  local memory_limit=${PNR_MEMORY_GB:-24}
+  export NUM_CORES=${NUM_CORES:-2}
+  [[ $jobs =~ ^[1-9][0-9]*$ ]] || fail "PNR_JOBS must be a positive number, not '$jobs'"
+  [[ $memory_limit =~ ^[1-9][0-9]*$ ]] || fail "PNR_MEMORY_GB must be a positive number, not '$memory_limit'"
+
+  local pending=() name
+  while read -r _ name; do
+    pending+=("$name")
+  done < <(for name in "${unit_order[@]}"; do
+    [[ ${unit_mode[$name]} == whole || ${unit_mode[$name]} == reduced ]] || continue
+    echo "${unit_cells[$name]} $name"
+  done | sort -k1,1nr -k2,2)
+
+  declare -A running_name=() running_share=()
+  local failed=() used=0 pid share index started code
+  echo "pnr: ${#pending[@]} units, $jobs at a time within $memory_limit GB, $NUM_CORES cores each"
+  while ((${#pending[@]} || ${#running_name[@]})); do
+    started=0
+    if ((${#running_name[@]} < jobs)); then
+      for index in "${!pending[@]}"; do
+        name=${pending[$index]}
+        share=$(memory_share "${unit_cells[$name]}")
+        if ((used + share <= memory_limit || ${#running_name[@]} == 0)); then
+          mkdir -p "$work_root/$name"
+          "$root/syn/flow.sh" pnr "$name" >"$work_root/$name/pnr.out" 2>&1 &
+          pid=$!
+          running_name[$pid]=$name
+          running_share[$pid]=$share
+          used=$((used + share))
+          unset "pending[$index]"
+          pending=("${pending[@]}")
+          echo "pnr $name: started, ${unit_cells[$name]} cells, $share GB, output $work_root/$name/pnr.out"
+          started=1
+          break
+        fi
+      done
+    fi
+    ((started)) && continue
+
+    code=0
+    wait -n -p pid "${!running_name[@]}" || code=$?
+    name=${running_name[$pid]}
+    used=$((used - running_share[$pid]))
+    unset "running_name[$pid]" "running_share[$pid]"
+    if ((code)); then
+      failed+=("$name")
+      echo "pnr $name: failed ($(tail -n 1 "$work_root/$name/pnr.out"))"
+    else
+      echo "pnr $name: passed"
+    fi
+  done
+
+  if ((${#failed[@]})); then
+    echo "pnr: ${#failed[@]} units failed: ${failed[*]}"
+    exit 1
+  fi
+  echo "pnr: every listed unit passed"
+  exit 0
+}
 
 # -----------------------------------------------------------------------------
 # Full tops
@@ -125,17 +211,7 @@ if [[ $step == pnr && -z $unit ]]; then
     esac
   done
 
-  failed=()
-  for name in "${unit_order[@]}"; do
-    [[ ${unit_mode[$name]} == whole || ${unit_mode[$name]} == reduced ]] || continue
-    "$root/syn/flow.sh" pnr "$name" || failed+=("$name")
-  done
-  if ((${#failed[@]})); then
-    echo "pnr: ${#failed[@]} units failed: ${failed[*]}"
-    exit 1
-  fi
-  echo "pnr: every listed unit passed"
-  exit 0
+  batch_units
 fi
 
 # -----------------------------------------------------------------------------
@@ -148,7 +224,8 @@ variant=base
 [[ -f $root/rtl/$unit.sv ]] || fail "no module file rtl/$unit.sv"
 tops=("$unit")
 sources[$unit]=$(ls "$root"/rtl/*.sv | tr '\n' ' ')
-if [[ $step == pnr && ${unit_mode[$unit]:-} == reduced ]]; then
+# make synth takes the reduced parameters only when SYN_REDUCED=1.
+if [[ ${unit_mode[$unit]:-} == reduced && ($step == pnr || ${SYN_REDUCED:-0} == 1) ]]; then
   for setting in ${unit_args[$unit]}; do
     [[ $setting == ?*=?* ]] || fail "syn/units.txt: $unit has parameter '$setting', not NAME=value"
     top_params+="${setting%%=*} ${setting#*=} "
@@ -156,15 +233,17 @@ if [[ $step == pnr && ${unit_mode[$unit]:-} == reduced ]]; then
   # A reduced unit keeps its own results, apart from a full-size synthesis.
   variant=reduced
   echo "$step $unit: reduced size, $top_params"
+elif [[ ${SYN_REDUCED:-0} == 1 ]]; then
+  fail "$unit has no reduced line in syn/units.txt"
 fi
 
 # -----------------------------------------------------------------------------
 # Flow steps
 # -----------------------------------------------------------------------------
 flow() {
-  local top=$1
-  shift
-  (cd "$work_root/$top" && timeout "$run_limit" make -f "$FLOW_HOME/Makefile" \
+  local top=$1 limit=$2
+  shift 2
+  (cd "$work_root/$top" && timeout "$limit" make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/config.mk" \
     DESIGN_NAME="$top" \
     SPB_FILES="${sources[$top]}" \
@@ -179,9 +258,9 @@ summarize() {
   local top=$1 stage=$2
   local summary=$work_root/$top/${stage}_summary.txt
   rm -f "$summary"
-  flow "$top" run RUN_SCRIPT="$root/syn/report.tcl" SPB_STAGE="$stage" SPB_SUMMARY="$summary" \
+  flow "$top" "$run_limit" run RUN_SCRIPT="$root/syn/report.tcl" SPB_STAGE="$stage" SPB_SUMMARY="$summary" \
     || fail "$top: timing report failed (see $log)"
-  local keys=(cells cell_area_um2 macros setup_wc_slack_ps setup_wc_start setup_wc_end timing_ok)
+  local keys=(cells pins cell_area_um2 macro_area_um2 macros setup_wc_slack_ps setup_wc_start setup_wc_end timing_ok)
   if [[ $stage == final ]]; then
     keys+=(setup_bc_slack_ps hold_wc_slack_ps hold_bc_slack_ps unrouted_nets route_drc)
   fi
@@ -203,7 +282,7 @@ for top in "${tops[@]}"; do
   start=$(date +%s)
   echo "$step $top: build folder $work_root/$top, log $log"
 
-  flow "$top" synth || fail "$top: synthesis failed or ran past $run_limit s (see $log)"
+  flow "$top" "$run_limit" synth || fail "$top: synthesis failed or ran past $run_limit s (see $log)"
   summarize "$top" synth
 
   if [[ $step == pnr ]]; then
@@ -211,7 +290,14 @@ for top in "${tops[@]}"; do
     if ((cells > layout_cells_max)); then
       fail "$top: $cells cells is past $layout_cells_max, so lay it out at a reduced size or through its sub-units (syn/units.txt)"
     fi
-    flow "$top" finish || fail "$top: layout failed or ran past $run_limit s (see $log)"
+    # The floorplan takes the pin count and the cell and macro area, so that
+    # a pin-bound unit gets its die from syn/config.mk.
+    area=$(awk '$1 == "cell_area_um2" || $1 == "macro_area_um2" { sum += $2 } END { print sum }' \
+      "$work_root/$top/synth_summary.txt")
+    flow "$top" "$layout_limit" finish \
+      SPB_PINS="$(value "$top" pins synth)" \
+      SPB_AREA="$area" \
+      || fail "$top: layout failed or ran past $layout_limit s (see $log)"
     summarize "$top" final
     [[ $(value "$top" unrouted_nets final) == 0 ]] || { echo "$step $top: unrouted nets"; status=1; }
     [[ $(value "$top" route_drc final) == 0 ]] || { echo "$step $top: router DRC violations"; status=1; }

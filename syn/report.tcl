@@ -49,6 +49,7 @@ foreach inst [$block getInsts] {
 put design         [$block getName]
 put stage          $stage
 put cells          $cells
+put pins           [llength [$block getBTerms]]
 put cell_area_um2  [format %.1f $cell_area]
 put macros         $macros
 put macro_area_um2 [format %.1f $macro_area]
