@@ -61,8 +61,8 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
 # Pin-bound units
-# syn/flow.sh hands the floorplan the unit's pin count (SPB_PINS) and cell
-# area (SPB_CELL_AREA). Where the pins need more die edge than the utilization
+# syn/flow.sh hands the floorplan the unit's pin count (SPB_PINS) and its
+# cell and macro area in um2 (SPB_AREA). Where the pins need more die edge than the utilization
 # gives, the die is a square sized from the pins instead. The pin placer puts
 # a pin on every second M4 or M5 track (96 nm), and a quarter of the edge is
 # kept spare for the corners and the placer's spread.
@@ -71,7 +71,7 @@ SPB_PIN_SPARE      = 1.25
 SPB_CORE_MARGIN_UM = 2
 
 ifneq ($(strip $(SPB_PINS)),)
-  SPB_DIE_SIDE_UM := $(shell awk -v pins=$(SPB_PINS) -v area=$(SPB_CELL_AREA) \
+  SPB_DIE_SIDE_UM := $(shell awk -v pins=$(SPB_PINS) -v area=$(SPB_AREA) \
     -v utilization=$(CORE_UTILIZATION) -v pitch=$(SPB_PIN_PITCH_UM) \
     -v spare=$(SPB_PIN_SPARE) -v margin=$(SPB_CORE_MARGIN_UM) \
     'BEGIN { pin_side = pins * pitch * spare / 4; \
