@@ -62,10 +62,11 @@ export PLACE_DENSITY    = 0.60
 
 # Pin-bound units
 # syn/flow.sh hands the floorplan the unit's pin count (SPB_PINS) and its
-# cell and macro area in um2 (SPB_AREA). Where the pins need more die edge than the utilization
-# gives, the die is a square sized from the pins instead. The pin placer puts
-# a pin on every second M4 or M5 track (96 nm), and a quarter of the edge is
-# kept spare for the corners and the placer's spread.
+# cell and macro area in um2 (SPB_AREA). Where the pins need more die edge
+# than the utilization gives, the die is a square sized from the pins instead.
+# The pin placer puts a pin on every second M4 or M5 track (96 nm), and the
+# edge is made a quarter longer than the pins need, for the corners and the
+# placer's spread.
 SPB_PIN_PITCH_UM   = 0.096
 SPB_PIN_SPARE      = 1.25
 SPB_CORE_MARGIN_UM = 2
