@@ -27,7 +27,8 @@ set dbu   [$block getDbUnitsPerMicron]
 # -----------------------------------------------------------------------------
 # Size
 # -----------------------------------------------------------------------------
-# Fill, tap and decap cells are left out of the count and the area.
+# Fill, tap and decap cells are left out of the count and the area, and
+# supply pins out of the pin count.
 set cells       0
 set macros      0
 set cell_area   0.0
@@ -49,7 +50,13 @@ foreach inst [$block getInsts] {
 put design         [$block getName]
 put stage          $stage
 put cells          $cells
-put pins           [llength [$block getBTerms]]
+set pins 0
+foreach bterm [$block getBTerms] {
+  if {[$bterm getSigType] ni {POWER GROUND}} {
+    incr pins
+  }
+}
+put pins           $pins
 put cell_area_um2  [format %.1f $cell_area]
 put macros         $macros
 put macro_area_um2 [format %.1f $macro_area]
