@@ -232,16 +232,26 @@ module spb_dma
   logic                   r_fire;
   logic                   r_end;
 
+  // First requester at or above the pointer, else the first below it
   always_comb begin
-    rch_t c;
-    ar_any  = 1'b0;
-    ar_pick = ar_rr_q;
-    for (int k = NR - 1; k >= 0; k--) begin
-      c = rch_t'(unsigned'((int'(ar_rr_q) + k) % NR));
+    logic above;
+    rch_t above_pick;
+    above      = 1'b0;
+    above_pick = '0;
+    ar_any     = 1'b0;
+    ar_pick    = ar_rr_q;
+    for (int c = NR - 1; c >= 0; c--) begin
       if (rreq_valid[c]) begin
         ar_any  = 1'b1;
-        ar_pick = c;
+        ar_pick = rch_t'(unsigned'(c));
+        if (rch_t'(unsigned'(c)) >= ar_rr_q) begin
+          above      = 1'b1;
+          above_pick = rch_t'(unsigned'(c));
+        end
       end
+    end
+    if (above) begin
+      ar_pick = above_pick;
     end
   end
 
@@ -378,15 +388,24 @@ module spb_dma
   logic [MAX_WRITES-1:0][7:0] worder_len_q;
 
   always_comb begin
-    wch_t c;
-    aw_any  = 1'b0;
-    aw_pick = aw_rr_q;
-    for (int k = NW - 1; k >= 0; k--) begin
-      c = wch_t'(unsigned'((int'(aw_rr_q) + k) % NW));
+    logic above;
+    wch_t above_pick;
+    above      = 1'b0;
+    above_pick = '0;
+    aw_any     = 1'b0;
+    aw_pick    = aw_rr_q;
+    for (int c = NW - 1; c >= 0; c--) begin
       if (wreq_valid[c]) begin
         aw_any  = 1'b1;
-        aw_pick = c;
+        aw_pick = wch_t'(unsigned'(c));
+        if (wch_t'(unsigned'(c)) >= aw_rr_q) begin
+          above      = 1'b1;
+          above_pick = wch_t'(unsigned'(c));
+        end
       end
+    end
+    if (above) begin
+      aw_pick = above_pick;
     end
   end
 
@@ -437,15 +456,24 @@ module spb_dma
   logic [AXI_DW-1:0] wbuf_rd_data;
 
   always_comb begin
-    wch_t c;
-    push_any  = 1'b0;
-    push_pick = push_rr_q;
-    for (int k = NW - 1; k >= 0; k--) begin
-      c = wch_t'(unsigned'((int'(push_rr_q) + k) % NW));
+    logic above;
+    wch_t above_pick;
+    above      = 1'b0;
+    above_pick = '0;
+    push_any   = 1'b0;
+    push_pick  = push_rr_q;
+    for (int c = NW - 1; c >= 0; c--) begin
       if (push_valid[c]) begin
         push_any  = 1'b1;
-        push_pick = c;
+        push_pick = wch_t'(unsigned'(c));
+        if (wch_t'(unsigned'(c)) >= push_rr_q) begin
+          above      = 1'b1;
+          above_pick = wch_t'(unsigned'(c));
+        end
       end
+    end
+    if (above) begin
+      push_pick = above_pick;
     end
   end
 
@@ -607,16 +635,19 @@ module spb_dma
   // ---------------------------------------------------------------------------
   // Idle
   // ---------------------------------------------------------------------------
-  // A channel with a command holds a transfer that is not yet on AXI, and the
-  // order counts hold every transfer on AXI whose data or response is owed.
+  // A command offered or taken by a channel holds a transfer that is not yet
+  // on AXI, and the order counts hold every transfer on AXI whose data or
+  // response is owed. A command is counted from the cycle it is offered,
+  // because a channel takes it in that cycle and only shows it one cycle on.
   logic idle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= &rd_cmd_ready && &wr_cmd_ready && rorder_count_q == '0 && border_count_q == '0
-             && worder_count_q == '0 && !axi_arvalid && !axi_awvalid;
+      idle_q <= rd_cmd_valid == '0 && wr_cmd_valid == '0 && &rd_cmd_ready && &wr_cmd_ready
+             && rorder_count_q == '0 && border_count_q == '0 && worder_count_q == '0
+             && !axi_arvalid && !axi_awvalid;
     end
   end
 

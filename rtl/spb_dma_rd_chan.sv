@@ -273,7 +273,26 @@ module spb_dma_rd_chan
     if (!rst_n) begin
       ra_active_q <= 1'b0;
       cur_valid_q <= 1'b0;
+      pos_q       <= '0;
+      popped_q    <= '0;
+      out_count_q <= '0;
+      err_q       <= 1'b0;
     end else begin
+      if (cmd_fire) begin
+        pos_q       <= cmd_addr[OFF_W-1:0];
+        popped_q    <= '0;
+        out_count_q <= '0;
+        err_q       <= 1'b0;
+      end else begin
+        if (head_pop) begin
+          popped_q <= popped_q + cnt_t'(1);
+          err_q    <= err_q || head_err;
+        end
+        if (out_fire) begin
+          out_count_q <= out_count_q + out_cnt_t'(1);
+          pos_q       <= pos_q + off_t'(OUT_BYTES);
+        end
+      end
       if (cmd_fire) begin
         ra_active_q <= 1'b1;
       end else if (out_fire && out_last) begin
@@ -288,24 +307,9 @@ module spb_dma_rd_chan
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_fire) begin
-      pos_q       <= cmd_addr[OFF_W-1:0];
-      popped_q    <= '0;
-      out_count_q <= '0;
-      err_q       <= 1'b0;
-    end else begin
-      if (head_pop) begin
-        popped_q <= popped_q + cnt_t'(1);
-        err_q    <= err_q || head_err;
-      end
-      if (load || (out_fire && !out_last && advance && more && head_valid)) begin
-        cur_q     <= head_data;
-        cur_err_q <= head_err;
-      end
-      if (out_fire) begin
-        out_count_q <= out_count_q + out_cnt_t'(1);
-        pos_q       <= pos_q + off_t'(OUT_BYTES);
-      end
+    if (!cmd_fire && (load || (out_fire && !out_last && advance && more && head_valid))) begin
+      cur_q     <= head_data;
+      cur_err_q <= head_err;
     end
   end
 

@@ -133,7 +133,15 @@ module spb_dma_wr_chan
       buf_wr_q      <= '0;
       buf_rd_q      <= '0;
       buf_count_q   <= '0;
+      in_left_q     <= '0;
+      tail_q        <= '0;
     end else begin
+      if (cmd_fire) begin
+        in_left_q   <= in_cnt_t'((len_t'(cmd_len) + len_t'(7)) >> 3);
+        tail_q      <= cmd_len[2:0];
+      end else if (in_fire) begin
+        in_left_q <= in_left_q - in_cnt_t'(1);
+      end
       if (cmd_fire) begin
         in_active_q <= cmd_len != '0;
         half_q      <= 1'b0;
@@ -159,12 +167,6 @@ module spb_dma_wr_chan
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_fire) begin
-      in_left_q <= in_cnt_t'((len_t'(cmd_len) + len_t'(7)) >> 3);
-      tail_q    <= cmd_len[2:0];
-    end else if (in_fire) begin
-      in_left_q <= in_left_q - in_cnt_t'(1);
-    end
     if (in_fire && !half_q) begin
       low_q <= masked;
     end

@@ -2,10 +2,12 @@
 # =============================================================================
 # check_structure.py : DMA flop budget and response ready drivers
 # =============================================================================
-"""Elaborates spb_dma with Yosys and checks two structural rules.
+"""Elaborates spb_dma with Yosys and checks four structural rules.
 
 Beat buffers are RAMs, so the flops of the whole DMA stay within FLOP_BITS_MAX.
 RREADY and BREADY are driven by flip-flops, never by a reset or another port.
+The control flops of the channels named in RESET_FLOPS have an asynchronous
+reset. No divide or modulo operator works on a signal.
 """
 import json
 import subprocess
@@ -25,6 +27,13 @@ TOP = "spb_dma"
 FLOP_BITS_MAX = 5000
 REGISTER_BITS_MAX = 4096
 READY_PORTS = ["axi_rready", "axi_bready"]
+# read_slang turns an asynchronous reset into an asynchronous load of a constant
+ASYNC_RESET_TYPES = ("$adff", "$adffe", "$aldff", "$aldffe")
+DIVIDE_TYPES = ("$div", "$mod", "$divfloor", "$modfloor")
+RESET_FLOPS = {
+    "g_rd": ["popped_q", "out_count_q", "pos_q", "err_q"],
+    "g_wr": ["in_left_q", "tail_q"],
+}
 FLOP_TYPES = ("$dff", "$adff", "$aldff", "$dffe", "$adffe", "$aldffe", "$sdff", "$sdffe", "$sdffce", "$dffsr",
               "$dffsre")
 
@@ -95,6 +104,27 @@ def main():
                 problems.append(f"{name} is driven by a {drivers[bit][1]} cell, not a flop")
             else:
                 print(f"{name}: driven by flop {drivers[bit][0]}")
+
+    # Reset of the channels' control flops, in every channel instance
+    netnames = module.get("netnames", {})
+    for block, names in RESET_FLOPS.items():
+        for name in names:
+            wires = [wire for wire in netnames if wire.startswith(block + "[") and wire.endswith(".u_chan." + name)]
+            if not wires:
+                problems.append(f"no flop {block}[*].u_chan.{name} in the netlist")
+            for wire in sorted(wires):
+                kinds = {drivers.get(bit, ("", "undriven"))[1] for bit in netnames[wire]["bits"]
+                         if not isinstance(bit, str)}
+                if not kinds or not kinds <= set(ASYNC_RESET_TYPES):
+                    problems.append(f"{wire} is driven by {', '.join(sorted(kinds)) or 'constants'}, "
+                                    f"not a flop with an asynchronous reset")
+            print(f"{block}[*].u_chan.{name}: {len(wires)} instances checked")
+
+    # Divide and modulo operators
+    dividers = sorted(name for name, cell in module["cells"].items() if cell["type"] in DIVIDE_TYPES)
+    print(f"{len(dividers)} divide or modulo cells")
+    if dividers:
+        problems.append(f"{len(dividers)} divide or modulo cells on signals ({', '.join(dividers[:3])})")
 
     if flop_bits > FLOP_BITS_MAX:
         problems.append(f"{flop_bits} flop bits, beat buffers belong in RAM")
