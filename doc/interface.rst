@@ -291,11 +291,15 @@ Offset  Name            Access  Reset        Description
 ======  ==============  ======  ===========  =========================================
 
 STATUS.IDLE is set when no job is in flight, no validation runs and no AXI transfer
-is under way or owed (Offload): no descriptor or data transfer waits to be issued, and no
-read waits for data, no write for W beats or its response. STATUS.IDLE follows these
-conditions one cycle late. Clearing CTRL.ENABLE stops acceptance only: jobs already
-accepted complete. Before a block reset, software clears CTRL.ENABLE and waits until
-STATUS.IDLE reads 1, so the reset cuts no AXI transfer (Section 7).
+is under way or owed (Offload): no descriptor fetch is under way, no descriptor or
+data transfer waits to be issued, and no read waits for data, no write for W beats or
+its response. A descriptor fetch counts from the cycle in which its ring is picked, and
+a transfer from the cycle in which it is requested. A fetched descriptor that waits for
+CTRL.ENABLE to be set again is not in flight. STATUS.IDLE follows these conditions one
+cycle late. Clearing CTRL.ENABLE stops acceptance only: jobs already accepted complete,
+and a descriptor fetch picked in the cycle in which the write of CTRL completes still
+runs. Before a block reset, software clears CTRL.ENABLE and waits until STATUS.IDLE
+reads 1, so the reset cuts no AXI transfer (Section 7).
 
 3.2 Slot registers
 ------------------

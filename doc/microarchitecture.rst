@@ -516,8 +516,11 @@ into a two-entry stage of flops, ahead of the W handshake.
 
 RREADY and BREADY are driven by a copy of the reset synchronizer that is reset by the
 block's rst_n, so they rise on the same edge as the synchronized reset. The DMA reports
-idle, one cycle late, when no channel has a command and no read, write or W beat is owed
-on AXI, and STATUS.IDLE includes it.
+idle, one cycle late, when no channel is offered or holds a command and no read, write or
+W beat is owed on AXI. The descriptor fetcher reports idle, also one cycle late, when it
+has picked no ring and no fetch is under way, and a descriptor held for CTRL.ENABLE
+counts as idle. STATUS.IDLE includes both, so a fetch picked in the cycle in which
+CTRL.ENABLE is cleared keeps it at 0.
 
 6.4 Completion records
 ----------------------

@@ -132,6 +132,8 @@ module spb_offload_io
   // ---------------------------------------------------------------------------
   // DMA channels
   // ---------------------------------------------------------------------------
+  logic                       transfer_idle;
+  logic                       fetch_idle;
   logic [NR-1:0]              rd_cmd_valid;
   logic [NR-1:0]              rd_cmd_ready;
   logic [NR-1:0][AXI_AW-1:0]  rd_cmd_addr;
@@ -212,8 +214,10 @@ module spb_offload_io
     .axi_rlast   (axi_rlast),
     .axi_rvalid  (axi_rvalid),
     .axi_rready  (axi_rready),
-    .idle        (dma_idle)
+    .idle        (transfer_idle)
   );
+
+  assign dma_idle = transfer_idle && fetch_idle;
 
   // ---------------------------------------------------------------------------
   // Rings
@@ -240,6 +244,7 @@ module spb_offload_io
     .clk             (clk),
     .rst_n           (rst_n),
     .enable          (enable),
+    .idle            (fetch_idle),
     .rbus_req        (rbus_req),
     .rbus_rsp        (rbus_rsp),
     .desc_cmd_valid  (rd_cmd_valid[R_DESC]),

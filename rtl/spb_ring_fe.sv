@@ -11,9 +11,10 @@ module spb_ring_fe
 #(
   parameter int LEN_W = 16
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic enable,
+  input  logic clk,
+  input  logic rst_n,
+  input  logic enable,
+  output logic idle,
 
   // Register bus
   input  spb_rbus_req_t rbus_req,
@@ -352,6 +353,17 @@ module spb_ring_fe
           fetch_state_q <= F_IDLE;
         end
       endcase
+    end
+  end
+
+  // A descriptor held while CTRL.ENABLE is clear is off AXI and starts no
+  // job, so it counts as idle. The fetcher can leave F_IDLE in the cycle in
+  // which CTRL.ENABLE is cleared, so a pick counts as busy in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b1;
+    end else begin
+      idle <= (fetch_state_q == F_IDLE && !pick_any) || (fetch_state_q == F_HOLD && !enable);
     end
   end
 
