@@ -104,8 +104,8 @@ The findings and their status are listed below.
    * - R17
      - A HARQ buffer is tagged with its slot and an 8-bit generation, so after 256 further commits of the slot a retransmission combines with a buffer written under another copy and reports it not erased.
      - high
-     - Every commit clears the valid flag of each process tagged with the slot and the new generation, in both builds.
-     - harq_gen_wrap (unit), harq_gen_wrap_offload and harq_gen_wrap_inline (256 commits between two transmissions of one process).
+     - Every commit clears the valid flag of each process tagged with the slot and the new generation, in both builds. The same commit marks each held process whose hold tag it names, and a marked process stays invalid at its release, because in Offload a job gives back its copy when decoding ends and keeps its process until the write-back response.
+     - harq_gen_wrap (unit), harq_gen_wrap_offload and harq_gen_wrap_inline (256 commits between two transmissions of one process); harq_hold_commits_offload (256 commits while the write-back response is held), with the hold tag assertion of the HARQ lock checker.
    * - R18
      - Job acceptance is one combinational path from the descriptor or TUSER slot through the copy and count selects to the acceptance fire, the job queue write and the count updates; in Inline TUSER reaches TREADY.
      - medium

@@ -557,8 +557,12 @@ buffer. A retransmission whose slot and generation match a valid buffer combines
 it. Otherwise it combines with an erased buffer and reports harq_erased. Because the
 generation wraps after 256 commits, every commit of a slot clears the valid flag of each
 process tagged with that slot and the new generation, so a buffer combines only with
-jobs of the commit that wrote it. The same rules apply to the Offload HARQ buffers in
-system memory, whose identity and validity the block keeps for each process.
+jobs of the commit that wrote it. The rule also covers a buffer still held by its job.
+In Offload a job gives back its copy when decoding ends but holds its process until the
+write-back response, so commits can reach the job's generation again in between. A
+commit that names the job's slot and generation then leaves the buffer invalid at the
+release. The same rules apply to the Offload HARQ buffers in system memory, whose
+identity and validity the block keeps for each process.
 
 One HARQ stream runs at a time in each build. A job holds its process from its first
 access to the buffer until the combined buffer has been written back and read by the

@@ -7,7 +7,11 @@
 // is granted at once, as the bound checker asserts. The identity of a
 // process is checked in the grant cycle and updated at the release. A commit
 // clears every buffer tagged with the slot and the new generation, because
-// such a tag was written 256 commits earlier under another copy.
+// such a tag was written 256 commits earlier under another copy. The same
+// commit marks every held process whose hold tag it names, because the
+// copy reference of a job goes back when decoding ends while its process
+// stays held until the write-back completes. A marked process is left
+// invalid at its release.
 module spb_harq_ctl
   import spb_pkg::*;
 (
@@ -39,6 +43,8 @@ module spb_harq_ctl
 );
 
   logic [NUM_HARQ-1:0]              begun_q;
+  logic [NUM_HARQ-1:0]              held_q;
+  logic [NUM_HARQ-1:0]              marked_q;
   logic [NUM_HARQ-1:0]              valid_q;
   logic [NUM_HARQ-1:0][SLOT_W-1:0]  slot_q;
   logic [NUM_HARQ-1:0][GEN_W-1:0]   gen_q;
@@ -47,6 +53,7 @@ module spb_harq_ctl
 
   logic                match;
   logic [NUM_HARQ-1:0] stale;
+  logic [NUM_HARQ-1:0] hold_stale;
 
   assign match      = valid_q[lock_proc] && slot_q[lock_proc] == lock_slot && gen_q[lock_proc] == lock_gen;
   assign lock_grant = lock_req;
@@ -62,6 +69,7 @@ module spb_harq_ctl
       tag_slot = take ? hold_slot_q[p] : slot_q[p];
       tag_gen  = take ? hold_gen_q[p] : gen_q[p];
       stale[p] = commit_valid && tag_slot == commit_slot && tag_gen == commit_gen;
+      hold_stale[p] = commit_valid && held_q[p] && hold_slot_q[p] == commit_slot && hold_gen_q[p] == commit_gen;
     end
   end
 
@@ -70,21 +78,32 @@ module spb_harq_ctl
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      begun_q <= '0;
-      valid_q <= '0;
+      begun_q  <= '0;
+      held_q   <= '0;
+      marked_q <= '0;
+      valid_q  <= '0;
     end else begin
       for (int p = 0; p < NUM_HARQ; p++) begin
         if (lock_grant && lock_proc == HARQ_W'(unsigned'(p))) begin
-          begun_q[p] <= 1'b0;
+          begun_q[p]  <= 1'b0;
+          held_q[p]   <= 1'b1;
+          marked_q[p] <= 1'b0;
         end else if (rel_valid && rel_proc == HARQ_W'(unsigned'(p))) begin
-          begun_q[p] <= 1'b0;
+          begun_q[p]  <= 1'b0;
+          held_q[p]   <= 1'b0;
+          marked_q[p] <= 1'b0;
           if (rel_ok) begin
-            valid_q[p] <= 1'b1;
+            valid_q[p] <= !marked_q[p];
           end else if (begun_q[p] || (wb_begin && wb_proc == HARQ_W'(unsigned'(p)))) begin
             valid_q[p] <= 1'b0;
           end
-        end else if (wb_begin && wb_proc == HARQ_W'(unsigned'(p))) begin
-          begun_q[p] <= 1'b1;
+        end else begin
+          if (wb_begin && wb_proc == HARQ_W'(unsigned'(p))) begin
+            begun_q[p] <= 1'b1;
+          end
+          if (hold_stale[p]) begin
+            marked_q[p] <= 1'b1;
+          end
         end
         if (stale[p]) begin
           valid_q[p] <= 1'b0;

@@ -84,6 +84,44 @@ module spb_harq_ctl_checker
     end
   end
 
+  // Hold tags named by a commit since the grant, from the ports
+  logic [NUM_HARQ-1:0]             named_q;
+  logic [NUM_HARQ-1:0]             names;
+  logic [NUM_HARQ-1:0][SLOT_W-1:0] grant_slot_q;
+  logic [NUM_HARQ-1:0][ GEN_W-1:0] grant_gen_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_HARQ; p++) begin
+      names[p] = locked[p] && commit_valid && grant_slot_q[p] == commit_slot && grant_gen_q[p] == commit_gen;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      named_q      <= '0;
+      grant_slot_q <= '0;
+      grant_gen_q  <= '0;
+    end else begin
+      for (int p = 0; p < NUM_HARQ; p++) begin
+        if (lock_grant && lock_proc == HARQ_W'(unsigned'(p))) begin
+          named_q[p]      <= 1'b0;
+          grant_slot_q[p] <= lock_slot;
+          grant_gen_q[p]  <= lock_gen;
+        end else if (names[p]) begin
+          named_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A hold tag named by a commit is left invalid at the release
+  logic named_release;
+
+  assign named_release = rel_valid && rel_ok && named_q[rel_proc];
+
+  a_named_left_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) named_release |=> !valid_q[$past(rel_proc)]);
+
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
@@ -95,6 +133,9 @@ module spb_harq_ctl_checker
 
   c_stale_tag :
   cover property (@(posedge clk) disable iff (!rst_n) |(stale & valid_q));
+
+  c_hold_tag_named :
+  cover property (@(posedge clk) disable iff (!rst_n) named_release);
 
   c_write_back_abandoned :
   cover property (@(posedge clk) disable iff (!rst_n) rel_valid && !rel_ok && wb_begun_q[rel_proc]);
