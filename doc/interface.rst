@@ -46,6 +46,12 @@ irq                out    1      Interrupt, level, active high
 ID 0 and writes use ID 0. Bursts are INCR with AxSIZE = 4 (16 bytes), at most 16 beats,
 and never cross a 4 KB boundary.
 
+Read data and write responses are matched to their bursts in issue order, and the
+block expects every RID and BID to be 0. A read beat with a non-zero RID, or a write
+response with a non-zero BID, is accepted and counted against the oldest outstanding
+burst as usual, but it is taken as an error response whatever RRESP or BRESP says, so
+the transfer is handled as in Section 4.4.
+
 =================  =====  =====  ==============================================
 Port               Dir    Width  Description
 =================  =====  =====  ==============================================
@@ -386,6 +392,15 @@ cleared completes at the address it started with, which was computed while the b
 registers were read-only. A new completion ring base therefore never mixes with the
 old one, whatever the order and timing of the writes to CQ_BASE_LO and CQ_BASE_HI.
 
+CQ_TAIL counts modulo the CQ_SIZE in effect. A record is written at index CQ_TAIL of
+the ring, and CQ_TAIL advances when the record's write response arrives, modulo the
+CQ_SIZE of that cycle. A record write in flight while CQ_SIZE is written therefore
+completes at its old address and then advances CQ_TAIL in the new size. For example,
+with a 4-entry ring and the record of index 3 in flight, a change to 16 entries leaves
+CQ_TAIL at 4 and the phase unchanged. A CQ_SIZE write with no record in flight reduces
+CQ_TAIL modulo the new size at once, so CQ_TAIL 7 reads 3 after a change to 4 entries.
+The phase inverts whenever CQ_TAIL advances to 0.
+
 3.4 Interrupt
 -------------
 
@@ -684,5 +699,9 @@ IRQ cause event and W1C clear of it          The cause stays set
 SQ_TAIL write and descriptor fetch           The fetch uses the value before the write
 CQ_HEAD write and record write               The record write uses the value before
 Ring ENABLE cleared and a record ready       The record is held until ENABLE is set
+CQ_SIZE write and a record write in flight   The record completes at its address, and
+                                             CQ_TAIL advances in the new size
+CTRL.ENABLE cleared and a descriptor fetch   The fetch runs and STATUS.IDLE reads 0
+picked in that cycle                         until its data has arrived
 Completion write error on one ring           Other rings continue
 ===========================================  =============================================

@@ -138,7 +138,13 @@ module spb_ring_cq
   logic [NUM_RINGS-1:0] phase_q;
   logic [NUM_RINGS-1:0] ready;
 
-  assign cq_tail = cq_tail_q;
+  // The tail counts modulo the size in effect, which software may lower while
+  // the ring is disabled, so it is reduced wherever it is used.
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      cq_tail[r] = cq_tail_q[r] & cq_mask[r];
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -242,7 +248,7 @@ module spb_ring_cq
       record_q.slot            <= head_entry.slot;
       record_q.seq             <= head_entry.seq;
       record_q.phase           <= phase_q[pick];
-      rec_cmd_addr             <= {cq_line[pick] + (AXI_AW - 4)'(cq_tail_q[pick]), 4'b0000};
+      rec_cmd_addr             <= {cq_line[pick] + (AXI_AW - 4)'(cq_tail[pick]), 4'b0000};
     end
   end
 

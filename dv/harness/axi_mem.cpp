@@ -84,12 +84,14 @@ bool AxiMem::in_regions(const std::vector<AxiRegion>& regions, uint64_t lo, uint
   return false;
 }
 
-int AxiMem::error_for(bool write, uint64_t lo, uint64_t hi, uint64_t number) {
+int AxiMem::error_for(bool write, uint64_t lo, uint64_t hi, uint64_t number, int* id) {
+  *id = 0;
   for (AxiErrorRule& rule : errors_) {
     if (rule.write != write || rule.count == 0) continue;
     if (lo >= rule.hi || hi <= rule.lo) continue;
     if (rule.burst >= 0 && uint64_t(rule.burst) != number) continue;
     if (rule.count > 0) --rule.count;
+    *id = rule.id;
     return rule.resp;
   }
   return kAxiRespOkay;
@@ -160,7 +162,7 @@ void AxiMem::drive() {
     r_valid_ = true;
   }
   t.axi_rvalid = r_valid_;
-  t.axi_rid = 0;
+  t.axi_rid = r_valid_ ? reads_.front().id : 0;
   if (r_valid_) {
     const Burst& b = reads_.front();
     for (int w = 0; w < 4; ++w) t.axi_rdata[w] = r_data_[w];
@@ -173,11 +175,14 @@ void AxiMem::drive() {
   }
 
   // Write response
-  if (!b_valid_ && !responses_.empty() && !hold_writes_ && responses_.front().ready_at <= now &&
+  const bool b_gated = !responses_.empty() && response_gate &&
+                       response_gate(responses_.front().addr,
+                                     responses_.front().addr + uint64_t(responses_.front().beats) * kAxiBeatBytes);
+  if (!b_valid_ && !responses_.empty() && !hold_writes_ && !b_gated && responses_.front().ready_at <= now &&
       !bench_.chance(traffic.valid_gap))
     b_valid_ = true;
   t.axi_bvalid = b_valid_;
-  t.axi_bid = 0;
+  t.axi_bid = b_valid_ ? responses_.front().id : 0;
   t.axi_bresp = b_valid_ ? responses_.front().resp : bench_.rand32() & 3;
 
   if (bench_.in_reset()) {
@@ -214,7 +219,7 @@ void AxiMem::sample() {
     const uint64_t hi = b.addr + uint64_t(b.beats) * kAxiBeatBytes;
     if (!in_regions(read_regions_, std::max(addr, b.addr), hi))
       fail("AXI read 0x%010llx, %d beats, outside every buffer", (unsigned long long)addr, b.beats);
-    b.resp = error_for(false, b.addr, hi, read_bursts);
+    b.resp = error_for(false, b.addr, hi, read_bursts, &b.id);
     b.ready_at = bench_.cycle() + 1 + latency();
     reads_.push_back(b);
     ++read_bursts;
@@ -239,7 +244,7 @@ void AxiMem::sample() {
     b.raw_addr = addr;
     b.addr = addr & ~uint64_t(kAxiBeatBytes - 1);
     b.beats = t.axi_awlen + 1;
-    b.resp = error_for(true, b.addr, b.addr + uint64_t(b.beats) * kAxiBeatBytes, write_bursts);
+    b.resp = error_for(true, b.addr, b.addr + uint64_t(b.beats) * kAxiBeatBytes, write_bursts, &b.id);
     writes_.push_back(b);
     pending_.push_back(b);
     ++write_bursts;

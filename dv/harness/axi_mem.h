@@ -23,7 +23,8 @@ constexpr int kAxiRespDecerr = 3;
 
 // An error response for bursts that touch [lo, hi), or for the burst with the
 // given number (0 is the first read or write burst since reset), on the next
-// count matching bursts, or on every one when count is negative
+// count matching bursts, or on every one when count is negative. A non-zero
+// id is returned as RID or BID of the burst instead of 0.
 struct AxiErrorRule {
   bool write = false;
   uint64_t lo = 0;
@@ -31,6 +32,7 @@ struct AxiErrorRule {
   int64_t burst = -1;
   int resp = kAxiRespSlverr;
   int count = 1;
+  int id = 0;
 };
 
 struct AxiRegion {
@@ -66,6 +68,8 @@ class AxiMem : public Agent {
   void hold_writes(bool hold) { hold_writes_ = hold; }
   // Read data of a burst on [lo, hi) waits while the gate returns true
   std::function<bool(uint64_t lo, uint64_t hi)> read_gate;
+  // The write response of a burst on [lo, hi) waits while the gate returns true
+  std::function<bool(uint64_t lo, uint64_t hi)> response_gate;
 
   // Write bursts accepted on AW whose response has not been handshaken
   bool writes_pending(uint64_t lo, uint64_t hi) const;
@@ -90,6 +94,7 @@ class AxiMem : public Agent {
     int beats = 0;
     int done = 0;
     int resp = kAxiRespOkay;
+    int id = 0;
     uint64_t ready_at = 0;
   };
   struct WBeat {
@@ -104,7 +109,7 @@ class AxiMem : public Agent {
 
   uint8_t* byte_at(uint64_t addr);
   bool in_regions(const std::vector<AxiRegion>& regions, uint64_t lo, uint64_t hi) const;
-  int error_for(bool write, uint64_t lo, uint64_t hi, uint64_t number);
+  int error_for(bool write, uint64_t lo, uint64_t hi, uint64_t number, int* id);
   void check_address(const char* channel, uint64_t addr, int len, int size, int burst, int id, int cache, int prot);
   void check_stable(Held& held, bool valid, bool ready, const std::vector<uint64_t>& payload, const char* channel);
   void apply_w(const WBeat& beat);
