@@ -90,7 +90,8 @@ test compares each result with the model bit for bit (Section 3).
    * - Saturating HARQ combining, on chip (Inline) and in system memory (Offload)
      - Decoding Algorithm, Section 2.1, and Interface Specification, Section 5.3
      - harq_combine, harq_lock_one_process, harq_identity, e2e retransmissions with the
-       Offload HARQ buffers compared byte for byte, corner_harq_saturation
+       Offload HARQ buffers compared byte for byte, corner_harq_saturation,
+       harq_hold_commits_offload (256 commits while a write-back response is held)
      - passes
    * - Offload: encoder and decoder, four descriptor rings with priorities, 128-bit AXI4
        manager, completion records
@@ -217,7 +218,8 @@ The unit requirements of the statement of work are listed below.
    * - DMA: error responses without a hang
      - Interface Specification, Section 4.4
      - dma_errors, ring_desc_error, ring_cpl_error, ring_data_errors,
-       ring_harq_read_error, ring_encode_read_error, axi_errors_offload
+       ring_harq_read_error, ring_encode_read_error, axi_errors_offload, axi_ids_offload
+       (non-zero RID and BID with OKAY on every kind of transfer)
      - passes
    * - Depuncturing in k-SR order
      - Interface Specification, Section 2.1, and Decoding Algorithm, Section 9
@@ -346,7 +348,7 @@ The corner cases of the statement of work and the reset rules are listed below.
      - reset_traffic, reset_first_access (both tops), pm_reset_mid_validation
      - passes
    * - Block reset without cutting an AXI transfer (CTRL.ENABLE and STATUS.IDLE)
-     - dma_idle_offload
+     - dma_idle_offload, status_idle_disable_offload
      - passes
 
 The simultaneous requests of the Interface Specification, Section 8, are covered as
@@ -388,6 +390,14 @@ follows.
    * - Ring ENABLE cleared with a record ready
      - ring_cq_rebase_offload
      - passes
+   * - CQ_SIZE write and a record write in flight
+     - cq_size_in_flight_offload (growing and shrinking with a record in flight, and
+       shrinking below CQ_TAIL with none)
+     - passes
+   * - CTRL.ENABLE cleared and a descriptor fetch picked in that cycle
+     - status_idle_disable_offload (CTRL.ENABLE cleared at 16 offsets from a failed
+       descriptor fetch that hands the fetcher to another ring)
+     - passes. Whether one of the offsets meets the cycle of the pick is not measured
    * - Completion write error on one ring
      - ring_cpl_error, axi_errors_offload
      - passes
