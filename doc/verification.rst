@@ -92,9 +92,9 @@ test compares each result with the model bit for bit (Section 3).
      - harq_combine, harq_lock_one_process, harq_identity, e2e retransmissions with the
        Offload HARQ buffers compared byte for byte, corner_harq_saturation. harq_gen_wrap
        (both tops) reuses a process tag after 256 commits, and harq_tag_commits_offload
-       does so while the memory holds the response of the HARQ write-back
-     - listed miss. harq_tag_commits_offload fails: the retransmission under the reused
-       tag combines with the old buffer
+       and harq_hold_commits_offload do so while the memory holds the response of the
+       HARQ write-back
+     - passes
    * - Offload: encoder and decoder, four descriptor rings with priorities, 128-bit AXI4
        manager, completion records
      - Interface Specification, Section 4
@@ -222,7 +222,8 @@ The unit requirements of the statement of work are listed below.
    * - DMA: error responses without a hang
      - Interface Specification, Section 4.4
      - dma_errors, ring_desc_error, ring_cpl_error, ring_data_errors,
-       ring_harq_read_error, ring_encode_read_error, axi_errors_offload
+       ring_harq_read_error, ring_encode_read_error, axi_errors_offload, axi_ids_offload
+       (non-zero RID and BID with OKAY on every kind of transfer)
      - passes
    * - Depuncturing in k-SR order
      - Interface Specification, Section 2.1, and Decoding Algorithm, Section 9
@@ -388,11 +389,11 @@ The corner cases of the statement of work and the reset rules are listed below.
        BREADY high and issue no request until the next doorbell
      - passes
    * - Block reset without cutting an AXI transfer (CTRL.ENABLE and STATUS.IDLE)
-     - dma_idle_offload, status_idle_fetch_offload (STATUS read in every cycle the APB
-       allows after each doorbell, with CTRL.ENABLE cleared 0 to 15 cycles after it,
-       with it cleared while four descriptors wait, and with acceptance on)
-     - listed miss. status_idle_fetch_offload fails: IDLE reads 1 between a doorbell
-       and the AR of its descriptor fetch
+     - dma_idle_offload, status_idle_disable_offload, status_idle_fetch_offload (STATUS
+       read in every cycle the APB allows after each doorbell, with CTRL.ENABLE cleared 0
+       to 15 cycles after it, with it cleared while four descriptors wait, and with
+       acceptance on)
+     - passes
    * - A frame that holds only its channel pages is aborted, or the core is reset while
        frames stage and map their pages
      - dec_core_stage_abort_channel, dec_core_stage_reset (decoder core only)
@@ -438,6 +439,14 @@ follows.
    * - Ring ENABLE cleared with a record ready
      - ring_cq_rebase_offload
      - passes
+   * - CQ_SIZE write and a record write in flight
+     - cq_size_in_flight_offload (growing and shrinking with a record in flight, and
+       shrinking below CQ_TAIL with none)
+     - passes
+   * - CTRL.ENABLE cleared and a descriptor fetch picked in that cycle
+     - status_idle_disable_offload (CTRL.ENABLE cleared at 16 offsets from a failed
+       descriptor fetch that hands the fetcher to another ring)
+     - passes. Whether one of the offsets meets the cycle of the pick is not measured
    * - Completion write error on one ring
      - ring_cpl_error, axi_errors_offload
      - passes
