@@ -10,11 +10,10 @@ module spb_layer_admit
   input logic rst_n,
 
   // Slot state
-  input spb_frame_info_t [   NUM_FRAMES-1:0]              frame_info,
-  input logic            [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
-  input logic            [NUM_DEC_SLOTS-1:0]              release_want,
-  input logic            [NUM_DEC_SLOTS-1:0]              slot_flowing,
-  input logic            [NUM_DEC_SLOTS-1:0]              slot_lane_valid,
+  input logic [NUM_DEC_SLOTS-1:0][NM_W-1:0] slot_nm,
+  input logic [NUM_DEC_SLOTS-1:0]           release_want,
+  input logic [NUM_DEC_SLOTS-1:0]           slot_flowing,
+  input logic [NUM_DEC_SLOTS-1:0]           slot_lane_valid,
 
   // Grant, at most one slot per cycle
   output logic [NUM_DEC_SLOTS-1:0] release_grant
@@ -65,7 +64,7 @@ module spb_layer_admit
     end
   end
 
-  assign grant_nm = frame_info[slot_frame[grant_slot]].cfg.nm;
+  assign grant_nm = slot_nm[grant_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

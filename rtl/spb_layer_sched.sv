@@ -379,6 +379,7 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0]              obs_renew;
 
   logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] retire_frame;
+  logic [NUM_DEC_SLOTS-1:0][   NM_W-1:0] slot_nm;
 
   for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_slot
     localparam logic [SLOT_IDX_W-1:0] SLOT = SLOT_IDX_W'(s);
@@ -423,6 +424,7 @@ module spb_layer_sched
     // only stops while no sealed frame drains, so a stopped frame is always
     // sealed.
     assign info        = stage_info_all[slot_frame[s]];
+    assign slot_nm[s]  = info.cfg.nm;
     assign seal        = (state_q == SL_RUN) && !issue_busy && !draining && (stop || fetch_drained);
     assign renew       = (state_q == SL_OPEN) && slot_start[s];
     assign fetch_flush = seal;
@@ -598,8 +600,7 @@ module spb_layer_sched
   spb_layer_admit u_admit (
     .clk            (clk),
     .rst_n          (rst_n),
-    .frame_info     (stage_info_all),
-    .slot_frame     (slot_frame),
+    .slot_nm        (slot_nm),
     .release_want   (release_want),
     .slot_flowing   (slot_flowing),
     .slot_lane_valid(slot_lane_valid),
