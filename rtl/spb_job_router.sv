@@ -125,20 +125,71 @@ module spb_job_router
   stream_owner_t stream_push;
   stream_owner_t stream_head;
 
+  logic          dec_load;
+  logic          dec_free;
+
   assign is_encode   = core_job.op == OP_ENCODE;
   assign enc_refused = !core_job.copy_ok || !core_job_hdr.encodable;
   assign room        = order_push_ready && (stream_push_ready || !core_job.copy_ok);
 
-  assign dec_job_valid   = core_job_valid && !is_encode && room;
-  assign dec_job         = core_job;
-  assign dec_job_hdr     = core_job_hdr;
-  assign dec_job_der     = core_job_derived;
   assign enc_job_valid   = core_job_valid && is_encode && room;
   assign enc_job         = core_job;
   assign enc_job_hdr     = core_job_hdr;
   assign enc_job_derived = core_job_derived;
-  assign core_job_ready  = room && (is_encode ? enc_job_ready : dec_job_ready);
+  assign core_job_ready  = room && (is_encode ? enc_job_ready : dec_free);
   assign job_fire        = core_job_valid && core_job_ready;
+  assign dec_load        = job_fire && !is_encode;
+
+  // ---------------------------------------------------------------------------
+  // Decoder job register
+  // ---------------------------------------------------------------------------
+  // The frame table derives its page count from the header in the cycle it
+  // takes a job, so the job is registered here to keep that add off the path
+  // from the I/O queue. A software abort that meets the job in this register
+  // is kept and repeated to the core while the job is offered, which the
+  // frame table then sees beside the job, as if the abort had come then. The
+  // job is held back in a cycle with a new abort to pass on.
+  logic              dec_full_q;
+  logic              dec_aborted_q;
+  spb_job_t          dec_job_q;
+  spb_prof_hdr_t     dec_hdr_q;
+  spb_prof_derived_t dec_der_q;
+  logic              dec_fire;
+  logic              dec_abort_hit;
+  logic              dec_abort_repeat;
+
+  assign dec_fire         = dec_job_valid && dec_job_ready;
+  assign dec_free         = !dec_full_q || dec_fire;
+  assign dec_abort_hit    = core_abort_valid && (core_abort_seq == dec_job_q.seq);
+  assign dec_abort_repeat = dec_full_q && dec_aborted_q && !core_abort_valid;
+
+  assign dec_job_valid = dec_full_q && !(dec_aborted_q && core_abort_valid);
+  assign dec_job       = dec_job_q;
+  assign dec_job_hdr   = dec_hdr_q;
+  assign dec_job_der   = dec_der_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_full_q    <= 1'b0;
+      dec_aborted_q <= 1'b0;
+    end else if (dec_load) begin
+      dec_full_q    <= 1'b1;
+      dec_aborted_q <= core_abort_valid && (core_abort_seq == core_job.seq);
+    end else if (dec_fire) begin
+      dec_full_q    <= 1'b0;
+      dec_aborted_q <= 1'b0;
+    end else if (dec_full_q && dec_abort_hit) begin
+      dec_aborted_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_load) begin
+      dec_job_q <= core_job;
+      dec_hdr_q <= core_job_hdr;
+      dec_der_q <= core_job_derived;
+    end
+  end
 
   spb_core_fifo #(
     .T    (spb_op_e),
@@ -158,12 +209,19 @@ module spb_job_router
   // ---------------------------------------------------------------------------
   // Streams
   // ---------------------------------------------------------------------------
-  logic to_dec;
-  logic to_enc;
-  logic to_sink;
-  logic enc_llr_valid;
-  logic enc_llr_ready;
+  localparam int STREAM_CW = $clog2(STREAM_DEPTH + 1);
 
+  logic                 to_dec;
+  logic                 to_enc;
+  logic                 to_sink;
+  logic                 enc_llr_valid;
+  logic                 enc_llr_ready;
+  logic                 stream_push_fire;
+  logic [STREAM_CW-1:0] stream_count_q;
+  logic [STREAM_CW-1:0] dec_ahead_q;
+  logic                 dec_stream_held;
+
+  assign stream_push_fire = job_fire && core_job.copy_ok;
   assign stream_push.op   = core_job.op;
   assign stream_push.drop = is_encode && !core_job_hdr.encodable;
 
@@ -174,7 +232,7 @@ module spb_job_router
     .clk       (clk),
     .rst_n     (rst_n),
     .clear     (1'b0),
-    .push_valid(job_fire && core_job.copy_ok),
+    .push_valid(stream_push_fire),
     .push_ready(stream_push_ready),
     .push_data (stream_push),
     .pop_valid (stream_valid),
@@ -182,7 +240,7 @@ module spb_job_router
     .pop_data  (stream_head)
   );
 
-  assign to_dec  = stream_valid && stream_head.op == OP_DECODE;
+  assign to_dec  = stream_valid && stream_head.op == OP_DECODE && !dec_stream_held;
   assign to_enc  = stream_valid && stream_head.op == OP_ENCODE && !stream_head.drop;
   assign to_sink = stream_valid && stream_head.op == OP_ENCODE && stream_head.drop;
 
@@ -196,6 +254,25 @@ module spb_job_router
 
   // An abort beat always carries the last flag
   assign stream_pop = core_llr_valid && core_llr_ready && core_llr_last;
+
+  // Streams ahead of the held job's
+  // The stream of the job in the decoder job register is held back until the
+  // core has the job, so the streams queued before it are counted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_count_q <= '0;
+      dec_ahead_q    <= '0;
+    end else begin
+      stream_count_q <= stream_count_q + STREAM_CW'(stream_push_fire) - STREAM_CW'(stream_pop);
+      if (dec_load) begin
+        dec_ahead_q <= stream_count_q - STREAM_CW'(stream_pop);
+      end else if (stream_pop && dec_ahead_q != '0) begin
+        dec_ahead_q <= dec_ahead_q - STREAM_CW'(1'b1);
+      end
+    end
+  end
+
+  assign dec_stream_held = dec_full_q && dec_job_q.copy_ok && dec_ahead_q == '0;
 
   // ---------------------------------------------------------------------------
   // Encoder side
@@ -254,8 +331,8 @@ module spb_job_router
   );
 
   // Aborts of encode jobs stop at the encoder side
-  assign dec_abort_valid = core_abort_valid && !enc_abort_hit;
-  assign dec_abort_seq   = core_abort_seq;
+  assign dec_abort_valid = (core_abort_valid && !enc_abort_hit) || dec_abort_repeat;
+  assign dec_abort_seq   = core_abort_valid ? core_abort_seq : dec_job_q.seq;
 
   // ---------------------------------------------------------------------------
   // Results in acceptance order

@@ -29,6 +29,10 @@ module spb_job_router_checker
   input logic                        core_out_last,
   input logic                        core_abort_valid,
   input logic                        dec_abort_valid,
+  input logic        [    SEQ_W-1:0] dec_abort_seq,
+  input logic                        dec_job_valid,
+  input logic                        dec_job_ready,
+  input spb_job_t                    dec_job,
   input logic                        dec_res_valid,
   input logic                        dec_res_ready,
   input spb_job_t                    dec_res_job,
@@ -79,6 +83,20 @@ module spb_job_router_checker
   ) && $stable(
       enc_info_last
   ));
+
+  // The decoder job drops its valid only in a cycle with an abort to pass on
+  a_dec_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_job_valid && !dec_job_ready |=> $stable(
+      dec_job
+  ) && (dec_job_valid || core_abort_valid));
+
+  // A repeated abort comes only beside its own job
+  a_dec_abort_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_abort_valid && !core_abort_valid |-> dec_job_valid && dec_abort_seq == dec_job.seq);
+
+  c_dec_abort_repeat :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_abort_valid && !core_abort_valid && dec_job_ready);
 
   // ---------------------------------------------------------------------------
   // Streams

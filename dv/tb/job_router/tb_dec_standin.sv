@@ -124,7 +124,7 @@ module tb_dec_standin
         count_beats[tail_now] <= 0;
         ended_q[tail_now]     <= 1'b0;
         cut_q[tail_now]       <= 1'b0;
-        killed_q[tail_now]    <= 1'b0;
+        killed_q[tail_now]    <= abort_valid && abort_seq == job.seq;
         if (job.copy_ok) begin
           streams_q[s_tail_q] <= tail_now;
           s_tail_q            <= (s_tail_q + 1) % DEPTH;

@@ -313,8 +313,16 @@ int main(int argc, char** argv) {
     if (top.dec_error) tb::fail(test_name, "decoder stand-in error " + std::to_string(int(top.dec_error)));
     if (top.enc_error) tb::fail(test_name, "encoder stand-in error " + std::to_string(int(top.enc_error)));
 
-    // Aborts reach the decoder core only for jobs it holds
-    if (top.dec_abort_valid && abort_job < 0) tb::fail(test_name, "abort at the decoder core with none sent");
+    // Aborts reach the decoder core only for jobs it holds. An abort that met a
+    // decode job in the router's job register comes again while the job is offered.
+    if (top.dec_abort_valid && abort_job < 0) {
+      bool repeated = false;
+      for (size_t i = next_res; i < next_job; ++i) {
+        const Job& j = jobs[i];
+        if (j.abort_sent && !j.encode() && uint16_t(j.rec.seq) == top.dec_abort_seq) repeated = true;
+      }
+      if (!repeated) tb::fail(test_name, "abort at the decoder core with none sent");
+    }
     if (abort_job >= 0) {
       Job& j = jobs[size_t(abort_job)];
       j.abort_sent = true;
