@@ -110,23 +110,34 @@ module spb_gf_tables
   // ---------------------------------------------------------------------------
   // Lookup pipeline
   // ---------------------------------------------------------------------------
-  // Both RAMs hold their read data while no read is issued, so the pipeline
-  // stalls on one enable.
+  // RAM read data is valid only in the cycle after the read, so each table's
+  // output is caught in a register then and taken from it while the pipeline
+  // stalls.
   logic             lookup_advance;
   logic             lookup_fire;
+  logic             antilog_read;
   logic             read_valid_q1;
   logic [SYM_W-1:0] read_sym_q1;
   logic             read_valid_q2;
   logic [SYM_W-1:0] read_sym_q2;
   logic [SYM_W-1:0] log_rdata;
   logic [SYM_W-1:0] antilog_rdata;
+  logic             log_fresh_q;
+  logic             antilog_fresh_q;
+  logic [SYM_W-1:0] log_held_q;
+  logic [SYM_W-1:0] antilog_held_q;
+  logic [SYM_W-1:0] log_value;
+  logic [SYM_W-1:0] antilog_value;
   logic [SYM_W-1:0] antilog_index;
 
   assign lookup_advance = !lookup_rsp_valid || lookup_rsp_ready;
   assign lookup_ready   = tables_valid && lookup_advance;
   assign lookup_fire    = lookup_valid && lookup_ready;
+  assign antilog_read   = lookup_advance && read_valid_q1;
   assign lookup_busy    = read_valid_q1 || read_valid_q2;
-  assign antilog_index  = (log_rdata == '0) ? '0 : order - log_rdata;
+  assign log_value      = log_fresh_q ? log_rdata : log_held_q;
+  assign antilog_value  = antilog_fresh_q ? antilog_rdata : antilog_held_q;
+  assign antilog_index  = (log_value == '0) ? '0 : order - log_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,13 +151,33 @@ module spb_gf_tables
     end
   end
 
+  // Read data capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_fresh_q     <= 1'b0;
+      antilog_fresh_q <= 1'b0;
+    end else begin
+      log_fresh_q     <= lookup_fire;
+      antilog_fresh_q <= antilog_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (log_fresh_q) begin
+      log_held_q <= log_rdata;
+    end
+    if (antilog_fresh_q) begin
+      antilog_held_q <= antilog_rdata;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (lookup_advance) begin
       read_sym_q1 <= lookup_sym;
       read_sym_q2 <= read_sym_q1;
       if (read_valid_q2) begin
         lookup_rsp_sym <= read_sym_q2;
-        lookup_rsp_inv <= (read_sym_q2 == '0) ? '0 : antilog_rdata;
+        lookup_rsp_inv <= (read_sym_q2 == '0) ? '0 : antilog_value;
       end
     end
   end
@@ -171,7 +202,7 @@ module spb_gf_tables
     .WIDTH(SYM_W)
   ) u_antilog_ram (
     .clk  (clk),
-    .req  (building_q || (lookup_advance && read_valid_q1)),
+    .req  (building_q || antilog_read),
     .we   (building_q),
     .addr (building_q ? step_q : antilog_index),
     .wdata(power_q),

@@ -4,7 +4,11 @@
 
 // Behavioural model of a one-port RAM without write mask. Read data is registered
 // and appears one cycle after the request, like the ASAP7 fakeram macros that
-// arrays above 4,096 bits map to. A write returns no read data.
+// arrays above 4,096 bits map to. A write returns no read data. The register
+// arrays hold read data until the next read but the macros do not, so callers
+// register it in the cycle after the read. SPB_RAM_NO_HOLD makes the register
+// arrays drop it after a cycle without a read, as the macro models do, for
+// testbenches of units whose arrays are too small for macros.
 module spb_ram #(
   parameter int DEPTH = 256,
   parameter int WIDTH = 256,
@@ -73,11 +77,17 @@ module spb_ram #(
       end
     end
 
+`ifdef SPB_RAM_NO_HOLD
+    always_ff @(posedge clk) begin
+      rdata <= (req && !we) ? mem[addr] : 'x;
+    end
+`else
     always_ff @(posedge clk) begin
       if (req && !we) begin
         rdata <= mem[addr];
       end
     end
+`endif
   end
 
 `ifdef SPB_SYNTH_MACROS
@@ -94,8 +104,8 @@ module spb_ram #(
     // -------------------------------------------------------------------------
     // Address split and read select
     // -------------------------------------------------------------------------
-    // The macros are taken to hold their read data between reads, as the
-    // behavioural model does, so only the row select is registered here.
+    // The macros drive read data only in the cycle after a read, so the row
+    // select is registered for that cycle and the data is not held here.
     logic [TILE_AW-1:0]  tile_addr;
     logic [ROW_W-1:0]    row;
     logic [ROW_W-1:0]    row_q;
