@@ -28,26 +28,12 @@ module spb_decision
   localparam logic [NM_W-1:0] NM_SLOTS = NM_W'(SLOTS);
 
   typedef struct packed {
-    logic             valid;
-    logic [SYM_W-1:0] sym;
-    logic [SUM_W-1:0] cost;
-  } cand_t;
-
-  typedef struct packed {
-    logic              valid;
-    logic [SYM_W-1:0]  sym;
-    logic [COST_W-1:0] base;
-    logic [COST_W-1:0] other;
-    logic              use_comp;
-  } operand_t;
-
-  typedef struct packed {
     logic [SYM_W-1:0]    sym;
     spb_edge_tag_t       tag;
   } result_t;
 
   // Candidate y follows x in listed order, so it wins only on a lower cost
-  function automatic cand_t pick(cand_t x, cand_t y);
+  function automatic spb_cand_t pick(spb_cand_t x, spb_cand_t y);
     return (y.valid && (!x.valid || y.cost < x.cost)) ? y : x;
   endfunction
 
@@ -125,8 +111,8 @@ module spb_decision
   logic [SLOTS-1:0][NM_MAX-1:0]  match;
   logic [SLOTS-1:0]              hit;
   logic [SLOTS-1:0][COST_W-1:0]  found_cost;
-  operand_t [SLOTS-1:0]          u_operand;
-  cand_t [SLOTS-1:0]             c_operand;
+  spb_cand_operand_t [SLOTS-1:0]          u_operand;
+  spb_cand_t [SLOTS-1:0]             c_operand;
   spb_entry_t [SLOTS-1:0]        c_chunk;
 
   always_comb begin
@@ -161,8 +147,8 @@ module spb_decision
   // ---------------------------------------------------------------------------
   // Stage 1: operands
   // ---------------------------------------------------------------------------
-  operand_t [SLOTS-1:0] op_u_q1;
-  cand_t [SLOTS-1:0]    op_c_q1;
+  spb_cand_operand_t [SLOTS-1:0] op_u_q1;
+  spb_cand_t [SLOTS-1:0]    op_c_q1;
   logic [COST_W-1:0]    op_u_comp_q1;
   logic [COST_W-1:0]    op_c_comp_q1;
   logic                 op_first_q1;
@@ -196,10 +182,10 @@ module spb_decision
   // ---------------------------------------------------------------------------
   // Stage 2: candidate costs
   // ---------------------------------------------------------------------------
-  cand_t [SLOTS-1:0]   cost_u;
-  cand_t [SLOTS-1:0]   cost_c;
-  cand_t [SLOTS-1:0]   cost_u_q2;
-  cand_t [SLOTS-1:0]   cost_c_q2;
+  spb_cand_t [SLOTS-1:0]   cost_u;
+  spb_cand_t [SLOTS-1:0]   cost_c;
+  spb_cand_t [SLOTS-1:0]   cost_u_q2;
+  spb_cand_t [SLOTS-1:0]   cost_c_q2;
   logic                cost_first_q2;
   logic                cost_last_q2;
   spb_edge_tag_t       cost_tag_q2;
@@ -240,12 +226,12 @@ module spb_decision
   // ---------------------------------------------------------------------------
   // Stages 3 to 5: minimum trees
   // ---------------------------------------------------------------------------
-  cand_t [3:0]         tree_u_q3;
-  cand_t [3:0]         tree_c_q3;
-  cand_t [1:0]         tree_u_q4;
-  cand_t [1:0]         tree_c_q4;
-  cand_t               tree_u_q5;
-  cand_t               tree_c_q5;
+  spb_cand_t [3:0]         tree_u_q3;
+  spb_cand_t [3:0]         tree_c_q3;
+  spb_cand_t [1:0]         tree_u_q4;
+  spb_cand_t [1:0]         tree_c_q4;
+  spb_cand_t               tree_u_q5;
+  spb_cand_t               tree_c_q5;
   logic [5:3]          tree_first_q;
   logic [5:3]          tree_last_q;
   spb_edge_tag_t       tree_tag_q3;
@@ -293,12 +279,12 @@ module spb_decision
   // ---------------------------------------------------------------------------
   // Stage 6: best over the chunks
   // ---------------------------------------------------------------------------
-  cand_t               best_u;
-  cand_t               best_c;
-  cand_t               best_u_q;
-  cand_t               best_c_q;
-  cand_t               final_u_q6;
-  cand_t               final_c_q6;
+  spb_cand_t               best_u;
+  spb_cand_t               best_c;
+  spb_cand_t               best_u_q;
+  spb_cand_t               best_c_q;
+  spb_cand_t               final_u_q6;
+  spb_cand_t               final_c_q6;
   logic                final_valid_q6;
   spb_edge_tag_t       final_tag_q6;
 

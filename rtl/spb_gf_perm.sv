@@ -24,9 +24,6 @@ module spb_gf_perm
   output logic     [TAG_BITS-1:0] out_tag
 );
 
-  localparam int M_SMALL = 6;
-  localparam int M_LARGE = 8;
-
   // ---------------------------------------------------------------------------
   // Stage 1: request
   // ---------------------------------------------------------------------------
@@ -67,15 +64,9 @@ module spb_gf_perm
   logic [SYM_W-1:0] coef_power[SYM_W];
 
   always_comb begin
-    coef_power[0] = req_gf256_q1 ? req_coef_q1 : {2'b00, req_coef_q1[M_SMALL-1:0]};
+    coef_power[0] = req_gf256_q1 ? req_coef_q1 : SYM_W'(req_coef_q1[GF64_DEGREE-1:0]);
     for (int k = 1; k < SYM_W; k++) begin
-      if (req_gf256_q1) begin
-        coef_power[k] = {coef_power[k-1][M_LARGE-2:0], 1'b0}
-                      ^ (coef_power[k-1][M_LARGE-1] ? req_poly_q1[M_LARGE-1:0] : '0);
-      end else begin
-        coef_power[k] = {2'b00, coef_power[k-1][M_SMALL-2:0], 1'b0}
-                      ^ (coef_power[k-1][M_SMALL-1] ? {2'b00, req_poly_q1[M_SMALL-1:0]} : '0);
-      end
+      coef_power[k] = spb_gf_times_x(coef_power[k-1], req_gf256_q1, req_poly_q1);
     end
   end
 
@@ -88,7 +79,7 @@ module spb_gf_perm
     product_msg.comp = req_msg_q1.comp;
     for (int e = 0; e < NM_MAX; e++) begin
       logic [SYM_W-1:0] sym;
-      sym = req_gf256_q1 ? req_msg_q1.entry[e].sym : {2'b00, req_msg_q1.entry[e].sym[M_SMALL-1:0]};
+      sym = req_gf256_q1 ? req_msg_q1.entry[e].sym : SYM_W'(req_msg_q1.entry[e].sym[GF64_DEGREE-1:0]);
       product_msg.entry[e].cost = req_msg_q1.entry[e].cost;
       product_msg.entry[e].sym  = '0;
       for (int b = 0; b < SYM_W; b++) begin

@@ -30,11 +30,10 @@ module spb_gf_tables
 );
 
   localparam int TABLE_DEPTH = 1 << SYM_W;
-  localparam int GF64_M = 6;
 
   localparam logic [SYM_W-1:0] ONE = SYM_W'(1'b1);
   localparam logic [SYM_W-1:0] ORDER_GF256 = SYM_W'(TABLE_DEPTH - 1);
-  localparam logic [SYM_W-1:0] ORDER_GF64 = SYM_W'((1 << GF64_M) - 1);
+  localparam logic [SYM_W-1:0] ORDER_GF64 = SYM_W'((1 << GF64_DEGREE) - 1);
 
   // ---------------------------------------------------------------------------
   // Multiply-by-x walk
@@ -48,8 +47,6 @@ module spb_gf_tables
 
   logic [SYM_W-1:0] order;
   logic             step_last;
-  logic [SYM_W-2:0] power_folded;
-  logic             power_top;
   logic [SYM_W-1:0] power_next;
   logic             degree_ok;
   logic             build_fire;
@@ -59,10 +56,7 @@ module spb_gf_tables
   assign step_last = step_q == order - ONE;
 
   // The x^0 term of a valid polynomial is 1, so it is not stored.
-  assign power_top    = tables_gf256 ? power_q[SYM_W-1] : power_q[GF64_M-1];
-  assign power_folded = power_q[SYM_W-2:0] ^ (power_top ? poly_q : '0);
-  assign power_next   = tables_gf256 ? {power_folded, power_top}
-                                     : {2'b00, power_folded[GF64_M-2:0], power_top};
+  assign power_next = spb_gf_times_x(power_q, tables_gf256, {poly_q, 1'b1});
 
   assign degree_ok = build_gf256 ? (build_poly[8] && build_poly[0])
                                  : (build_poly[8:7] == 2'b00 && build_poly[6] && build_poly[0]);

@@ -8,6 +8,7 @@ package spb_pkg;
   // Block sizes
   // ---------------------------------------------------------------------------
   localparam int NUM_LANES = 8;  // FB units, rows per layer at most
+  localparam int LANE_IDX_W = $clog2(NUM_LANES);  // lane of a row within its layer
   localparam int NM_MAX = 32;  // largest n_m
   localparam int NM_MIN = 8;
   localparam int N_MAX = 682;  // symbols per codeword
@@ -38,6 +39,8 @@ package spb_pkg;
   localparam int SUM_W = COST_W + 1;  // sum of two costs
   localparam int ENTRY_W = SYM_W + COST_W;
   localparam int POLY_W = 9;
+  localparam int GF64_DEGREE = 6;  // m of GF(64)
+  localparam int GF256_DEGREE = 8;  // m of GF(256)
   localparam int FIELD_M_W = 4;
   localparam int COL_W = 10;
   localparam int ROW_W = 10;  // row count 0..M_MAX
@@ -162,6 +165,56 @@ package spb_pkg;
 
   localparam int MSG_W = $bits(spb_msg_t);
 
+  // Candidate of a VN step or a decision, and its operands
+  typedef struct packed {
+    logic             valid;
+    logic [SYM_W-1:0] sym;
+    logic [SUM_W-1:0] cost;
+  } spb_cand_t;
+
+  // Candidate cost is base plus other, or base plus the compensation
+  typedef struct packed {
+    logic              valid;
+    logic [SYM_W-1:0]  sym;
+    logic [COST_W-1:0] base;
+    logic [COST_W-1:0] other;
+    logic              use_comp;
+  } spb_cand_operand_t;
+
+  // ---------------------------------------------------------------------------
+  // GF(64) and GF(256) arithmetic
+  // ---------------------------------------------------------------------------
+  // Symbols of GF(64) sit in the low six bits with the top two bits zero. The
+  // polynomial passes without its x^m term.
+
+  // Symbol times x, reduced once
+  function automatic logic [SYM_W-1:0] spb_gf_times_x(input logic [SYM_W-1:0] value, input logic gf256,
+                                                      input logic [SYM_W-1:0] poly);
+    logic             carry;
+    logic [SYM_W-1:0] shifted;
+    logic [SYM_W-1:0] reduce;
+    carry   = gf256 ? value[GF256_DEGREE-1] : value[GF64_DEGREE-1];
+    shifted = gf256 ? {value[SYM_W-2:0], 1'b0} : SYM_W'({value[GF64_DEGREE-2:0], 1'b0});
+    reduce  = gf256 ? poly : SYM_W'(poly[GF64_DEGREE-1:0]);
+    return carry ? (shifted ^ reduce) : shifted;
+  endfunction
+
+  // Product of two symbols
+  function automatic logic [SYM_W-1:0] spb_gf_multiply(input logic [SYM_W-1:0] a, input logic [SYM_W-1:0] b,
+                                                       input logic gf256, input logic [SYM_W-1:0] poly);
+    logic [SYM_W-1:0] power;
+    logic [SYM_W-1:0] b_field;
+    logic [SYM_W-1:0] product;
+    power   = gf256 ? a : SYM_W'(a[GF64_DEGREE-1:0]);
+    b_field = gf256 ? b : SYM_W'(b[GF64_DEGREE-1:0]);
+    product = '0;
+    for (int k = 0; k < SYM_W; k++) begin
+      product = b_field[k] ? (product ^ power) : product;
+      power   = spb_gf_times_x(power, gf256, poly);
+    end
+    return product;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Message memory
   // ---------------------------------------------------------------------------
@@ -212,7 +265,7 @@ package spb_pkg;
     logic [FRAME_W-1:0]    frame;
     logic [LAYER_IDX_W-1:0] layer;
     logic [ITER_W-1:0]     iter;
-    logic [2:0]            lane;        // row within the layer
+    logic [LANE_IDX_W-1:0] lane;        // row within the layer
     logic [DEG_W-1:0]      pos;         // edge position within the row
     logic                  pos_last;    // last edge of the row
     logic [EDGE_W-1:0]     edge_id;

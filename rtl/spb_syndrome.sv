@@ -16,20 +16,20 @@ module spb_syndrome
   input  logic          [POLY_W-1:0] in_poly,
   input  spb_edge_tag_t              in_tag,
 
-  output logic               out_valid,
-  input  logic               out_ready,
-  output logic               out_satisfied,
-  output logic [FRAME_W-1:0] out_frame,
-  output logic [LAYER_W-1:0] out_layer,
-  output logic [ ITER_W-1:0] out_iter,
-  output logic [        2:0] out_lane
+  output logic                  out_valid,
+  input  logic                  out_ready,
+  output logic                  out_satisfied,
+  output logic [   FRAME_W-1:0] out_frame,
+  output logic [   LAYER_W-1:0] out_layer,
+  output logic [    ITER_W-1:0] out_iter,
+  output logic [LANE_IDX_W-1:0] out_lane
 );
 
   typedef struct packed {
-    logic [FRAME_W-1:0] frame;
-    logic [LAYER_W-1:0] layer;
-    logic [ITER_W-1:0]  iter;
-    logic [2:0]         lane;
+    logic [FRAME_W-1:0]    frame;
+    logic [LAYER_W-1:0]    layer;
+    logic [ITER_W-1:0]     iter;
+    logic [LANE_IDX_W-1:0] lane;
   } row_id_t;
 
   logic advance;

@@ -29,21 +29,6 @@ module spb_vn_engine
   localparam logic [NM_W-1:0] NM_ONE = NM_W'(1);
   localparam logic [NM_W-1:0] NM_TWO = NM_W'(2);
 
-  typedef struct packed {
-    logic             valid;
-    logic [SYM_W-1:0] sym;
-    logic [SUM_W-1:0] cost;
-  } cand_t;
-
-  // Candidate cost is base plus other, or base plus the compensation of B
-  typedef struct packed {
-    logic              valid;
-    logic [SYM_W-1:0]  sym;
-    logic [COST_W-1:0] base;
-    logic [COST_W-1:0] other;
-    logic              use_comp;
-  } operand_t;
-
   // ---------------------------------------------------------------------------
   // Output hold
   // ---------------------------------------------------------------------------
@@ -96,7 +81,7 @@ module spb_vn_engine
   logic [SLOTS-1:0][COST_W-1:0]   found_cost;
   logic [NM_MAX-1:0]              listed_now;
   logic [SLOTS-1:0]               slot_b_listed;
-  operand_t [SLOTS-1:0]           slot_operand;
+  spb_cand_operand_t [SLOTS-1:0]           slot_operand;
 
   assign slot_is_a[0] = ctx_a_left_q != '0;
   assign slot_is_a[1] = ctx_a_left_q[NM_W-1:1] != '0;
@@ -201,7 +186,7 @@ module spb_vn_engine
   // ---------------------------------------------------------------------------
   // Stage 1: operands
   // ---------------------------------------------------------------------------
-  operand_t [SLOTS-1:0] op_operand_q1;
+  spb_cand_operand_t [SLOTS-1:0] op_operand_q1;
   logic [COST_W-1:0]    op_b_comp_q1;
   logic                 op_first_q1;
   logic                 op_last_q1;
@@ -227,8 +212,8 @@ module spb_vn_engine
   // ---------------------------------------------------------------------------
   // Stage 2: candidate costs
   // ---------------------------------------------------------------------------
-  cand_t [SLOTS-1:0] cost_cand;
-  cand_t [SLOTS-1:0] cost_cand_q2;
+  spb_cand_t [SLOTS-1:0] cost_cand;
+  spb_cand_t [SLOTS-1:0] cost_cand_q2;
   logic              cost_first_q2;
   logic              cost_last_q2;
 
@@ -260,8 +245,8 @@ module spb_vn_engine
   // The second candidate goes first only on a strictly lower cost, so equal
   // costs keep their listed order.
   logic  pair_swap;
-  cand_t pair_low_q3;
-  cand_t pair_high_q3;
+  spb_cand_t pair_low_q3;
+  spb_cand_t pair_high_q3;
   logic  pair_first_q3;
   logic  pair_last_q3;
 
