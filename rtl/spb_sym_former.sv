@@ -54,6 +54,9 @@ module spb_sym_former
 
   localparam int LANE_W = $clog2(FORMER_LANES);
   localparam int OUT_DEPTH = 2;
+
+  localparam logic [SYM_W-1:0] SYM_LAST_GF64 = SYM_W'((1 << GF64_DEGREE) - 1);
+  localparam logic [SYM_W-1:0] SYM_LAST_GF256 = SYM_W'((1 << GF256_DEGREE) - 1);
   localparam int DONE_W = $clog2(NUM_FRAMES + 1);
   localparam int DONE_AW = $clog2(NUM_FRAMES);
 
@@ -104,7 +107,7 @@ module spb_sym_former
   logic [SYM_W-1:0] inv_next_q;
   logic [SYM_W-1:0] inv_top;
 
-  assign inv_top      = tables_gf256 ? 8'hFF : 8'h3F;
+  assign inv_top      = tables_gf256 ? SYM_LAST_GF256 : SYM_LAST_GF64;
   assign lookup_valid = inv_pending_q && tables_valid;
   assign inv_frame    = active_frame_q;
   assign inv_last     = inv_sym == inv_top;
