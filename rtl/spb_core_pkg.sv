@@ -25,6 +25,7 @@ package spb_core_pkg;
   localparam int DBUF_BANK_W = $clog2(DBUF_BANKS);
   localparam int DBUF_AW = COL_W - DBUF_BANK_W;
   localparam int WR_USER_W = SLOT_IDX_W + HOLD_W + 1;  // C2V write: slot, hold, last word
+  localparam int MSG_IN_DEPTH = 2;  // message memory request queue of each port
 
   // ---------------------------------------------------------------------------
   // Frame record held by the frame table

@@ -275,6 +275,7 @@ module spb_dec_core
   spb_msg_mem #(
     .NUM_RD   (NUM_LANES),
     .NUM_WR   (NUM_WR),
+    .IN_DEPTH (MSG_IN_DEPTH),
     .WR_USER_W(WR_USER_W)
   ) u_mem (
     .clk         (clk),

@@ -42,7 +42,13 @@ module spb_former_write
   output logic [NUM_DEC_SLOTS-1:0][  SYM_W-1:0] inv_rd_data
 );
 
+  // A channel write is counted from its request until the message memory
+  // reports it done, which happens once it leaves the port's request queue.
   localparam int OUT_W = 3;
+
+  if (MSG_IN_DEPTH >= (1 << OUT_W)) begin : g_out_w_bad
+    $error("spb_former_write: OUT_W must count the MSG_IN_DEPTH writes of the message memory port");
+  end
 
   // ---------------------------------------------------------------------------
   // Channel messages, one or two words each
