@@ -15,16 +15,24 @@ module spb_former_half_sort
   output spb_half_t      [HALF_SIZE-1:0]                 sorted_value
 );
 
-  localparam int COUNT_W = 3;
-  localparam int GROUP_A = 5;  // bits 4:0
-  localparam int GROUP_B = 10;  // bits 9:5, then 15:10
+  localparam int GROUPS = 3;
+  localparam int GROUP_SIZE = (HALF_SIZE + GROUPS - 1) / GROUPS;
+  localparam int COUNT_W = $clog2(GROUP_SIZE + 1);
+
+  // Groups and rank width
+  if (GROUPS * GROUP_SIZE < HALF_SIZE || (GROUPS - 1) * GROUP_SIZE >= HALF_SIZE) begin : g_groups_bad
+    $error("spb_former_half_sort: GROUPS count groups of GROUP_SIZE must cover the list with none empty");
+  end
+  if (HALF_SIZE > (1 << HALF_BITS)) begin : g_rank_bad
+    $error("spb_former_half_sort: a rank must fit in HALF_BITS");
+  end
 
   typedef logic [HALF_SIZE-1:0] flags_t;
 
   function automatic logic [COUNT_W-1:0] count_ones(flags_t bits, int low, int high);
     logic [COUNT_W-1:0] count;
     count = '0;
-    for (int b = low; b < high; b++) begin
+    for (int b = low; b < high && b < HALF_SIZE; b++) begin
       count = count + COUNT_W'(bits[b]);
     end
     return count;
@@ -59,19 +67,21 @@ module spb_former_half_sort
   // ---------------------------------------------------------------------------
   // Rank count
   // ---------------------------------------------------------------------------
-  logic           [HALF_SIZE-1:0][2:0][COUNT_W-1:0] part_q2;
-  spb_half_cost_t [HALF_SIZE-1:0]                   cost_q2;
-  spb_half_t      [HALF_SIZE-1:0]                   rank_q3;
-  spb_half_cost_t [HALF_SIZE-1:0]                   cost_q3;
+  logic           [HALF_SIZE-1:0][GROUPS-1:0][COUNT_W-1:0] part_q2;
+  spb_half_cost_t [HALF_SIZE-1:0]                          cost_q2;
+  spb_half_t      [HALF_SIZE-1:0]                          rank_q3;
+  spb_half_cost_t [HALF_SIZE-1:0]                          cost_q3;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int i = 0; i < HALF_SIZE; i++) begin
-        part_q2[i][0] <= count_ones(ahead_q1[i], 0, GROUP_A);
-        part_q2[i][1] <= count_ones(ahead_q1[i], GROUP_A, GROUP_B);
-        part_q2[i][2] <= count_ones(ahead_q1[i], GROUP_B, HALF_SIZE);
-        rank_q3[i]    <= HALF_BITS'(part_q2[i][0]) + HALF_BITS'(part_q2[i][1])
-                       + HALF_BITS'(part_q2[i][2]);
+        logic [HALF_BITS-1:0] rank;
+        rank = '0;
+        for (int g = 0; g < GROUPS; g++) begin
+          part_q2[i][g] <= count_ones(ahead_q1[i], g * GROUP_SIZE, (g + 1) * GROUP_SIZE);
+          rank = rank + HALF_BITS'(part_q2[i][g]);
+        end
+        rank_q3[i] <= rank;
       end
       cost_q2 <= cost_q1;
       cost_q3 <= cost_q2;
