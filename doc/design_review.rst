@@ -116,6 +116,11 @@ The findings and their status are listed below.
      - medium
      - Measured and kept, because the decoder core sets the pace: back-to-back test-code jobs through the Offload top take 3,303 cycles per codeword with a 200-cycle memory latency (target 3,600). The HARQ lock wait path, which serialized streams never use, is removed.
      - offload_slow_memory.
+   * - R20
+     - The requirements name log and antilog tables for the GF permutation. A table multiply reads a log for every entry and an antilog for every product, 64 reads for one message at n_m = 32, in each of the 16 permutation stages that take a message per cycle.
+     - medium
+     - The permutation multiplies with a polynomial multiplier, the coefficient's powers of x formed once per message, and divides with the coefficient inverse. The log and antilog tables of the profile's polynomial are built by the former and give the inverses (Microarchitecture, Section 2.7). The reduction is one package function shared with the table build and spb_gf_mul.
+     - gf_perm_exhaustive (every symbol against every nonzero coefficient for all 6 GF(64) and 16 GF(256) primitive polynomials, multiplies and divides mixed, against the model), gf_tables_all and gf_tables_backpressure (every inverse, RAMs without held read data), model_vs_galois.
 
 2. Open Points
 ==============

@@ -305,6 +305,28 @@ written in the same cycle and the two-entry output queue has room for the data o
 cycle later. The edge tags are held
 in arrival order in an ``spb_ram_1r1w`` of 32 words.
 
+2.7 GF arithmetic
+-----------------
+
+The GF permutation (``spb_gf_perm``) multiplies all n_m entry symbols of a message by
+the edge coefficient h(c, v) in one pass, and divides by multiplying with the
+coefficient inverse that the edge tag carries. It uses a polynomial multiplier and not
+the log and antilog tables that the requirements name. A table multiply needs a log
+read for every entry and an antilog read for every product, 64 reads for one message
+at n_m = 32, and each of the 16 permutation stages (a multiply and a divide in every
+lane) takes a message per cycle. The tables would have to be copied many times over
+or the stages slowed to one message in 32 cycles. The multiplier forms the
+coefficient times x^0 to x^7 once per message, so every entry product is an AND-XOR
+of eight symbols.
+
+The log and antilog tables are still built from the profile's polynomial, by
+``spb_gf_tables`` in the former, and are used only for inverses. The former sends the
+inverse of every symbol once per frame into the frame's inverse table (Section 4), and
+the issue stage looks up each edge's coefficient inverse there. The reduction by the
+polynomial is one function in ``spb_pkg`` (``spb_gf_times_x``, with ``spb_gf_multiply``
+built on it), shared by the permutation, the table build and ``spb_gf_mul`` of the
+syndrome and the encoder.
+
 3. Profile Manager
 ==================
 

@@ -238,7 +238,10 @@ The unit requirements of the statement of work are listed below.
      - Decoding Algorithm, Section 5.1
      - gf_perm_exhaustive, gf_tables_all and gf_tables_backpressure build the tables of
        all 6 GF(64) and 16 GF(256) primitive polynomials against the model, and
-       model_vs_galois checks the model's tables of the same polynomials with galois
+       model_vs_galois checks the model's tables of the same polynomials with galois.
+       The permutation multiplies with a polynomial multiplier and the tables give the
+       inverses (Microarchitecture, Section 2.7). The gf_tables testbench is built with SPB_RAM_NO_HOLD, so its RAMs lose read
+       data after a cycle without a read, as the macro models do
      - passes
    * - Check node array: eight FB units, a new row every n_m cycles for any budget up to
        2.n_m
