@@ -126,6 +126,12 @@ the message memory and entry 0's symbol to the frame's decision buffer as the in
 decision. A staged frame enters a decoding slot as soon as one is free or sealed
 (Section 2.4).
 
+In the Offload build the job router holds every decode job in a register before the
+core takes it, so the page count that the frame table derives from the header starts
+from a flop and not from the I/O block's queue. A software abort that meets the job in
+this register is repeated to the core beside the job, and the job's stream is held
+back until the core has the job.
+
 2.3 Layer pipeline
 ------------------
 
