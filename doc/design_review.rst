@@ -156,6 +156,11 @@ The findings and their status are listed below.
      - data corruption
      - In the C2V phase the owner, the table row and the index come from the frame registered at its stage grant.
      - dec_core_stage_abort_channel and dec_core_code_switch, with the allocator checker comparing each table write with the group being served and the page ownership checker comparing every message access with the page's owner.
+   * - R28
+     - The requirements name log and antilog tables for the GF permutation. A table multiply reads a log for every entry and an antilog for every product, 64 reads for one message at n_m = 32, in each of the 16 permutation stages that take a message per cycle.
+     - medium
+     - The permutation multiplies with a polynomial multiplier, the coefficient's powers of x formed once per message, and divides with the coefficient inverse. The log and antilog tables of the profile's polynomial are built by the former and give the inverses (Microarchitecture, Section 2.7). The reduction is one package function shared with the table build and spb_gf_mul.
+     - gf_perm_exhaustive (every symbol against every nonzero coefficient for all 6 GF(64) and 16 GF(256) primitive polynomials, multiplies and divides mixed, against the model), gf_tables_all and gf_tables_backpressure (every inverse, RAMs without held read data), model_vs_galois.
 
 2. Open Points
 ==============

@@ -30,11 +30,10 @@ module spb_gf_tables
 );
 
   localparam int TABLE_DEPTH = 1 << SYM_W;
-  localparam int GF64_M = 6;
 
   localparam logic [SYM_W-1:0] ONE = SYM_W'(1'b1);
   localparam logic [SYM_W-1:0] ORDER_GF256 = SYM_W'(TABLE_DEPTH - 1);
-  localparam logic [SYM_W-1:0] ORDER_GF64 = SYM_W'((1 << GF64_M) - 1);
+  localparam logic [SYM_W-1:0] ORDER_GF64 = SYM_W'((1 << GF64_DEGREE) - 1);
 
   // ---------------------------------------------------------------------------
   // Multiply-by-x walk
@@ -48,8 +47,6 @@ module spb_gf_tables
 
   logic [SYM_W-1:0] order;
   logic             step_last;
-  logic [SYM_W-2:0] power_folded;
-  logic             power_top;
   logic [SYM_W-1:0] power_next;
   logic             degree_ok;
   logic             build_fire;
@@ -59,10 +56,7 @@ module spb_gf_tables
   assign step_last = step_q == order - ONE;
 
   // The x^0 term of a valid polynomial is 1, so it is not stored.
-  assign power_top    = tables_gf256 ? power_q[SYM_W-1] : power_q[GF64_M-1];
-  assign power_folded = power_q[SYM_W-2:0] ^ (power_top ? poly_q : '0);
-  assign power_next   = tables_gf256 ? {power_folded, power_top}
-                                     : {2'b00, power_folded[GF64_M-2:0], power_top};
+  assign power_next = spb_gf_times_x(power_q, tables_gf256, {poly_q, 1'b1});
 
   assign degree_ok = build_gf256 ? (build_poly[8] && build_poly[0])
                                  : (build_poly[8:7] == 2'b00 && build_poly[6] && build_poly[0]);
@@ -110,23 +104,34 @@ module spb_gf_tables
   // ---------------------------------------------------------------------------
   // Lookup pipeline
   // ---------------------------------------------------------------------------
-  // Both RAMs hold their read data while no read is issued, so the pipeline
-  // stalls on one enable.
+  // RAM read data is valid only in the cycle after the read, so each table's
+  // output is caught in a register then and taken from it while the pipeline
+  // stalls.
   logic             lookup_advance;
   logic             lookup_fire;
+  logic             antilog_read;
   logic             read_valid_q1;
   logic [SYM_W-1:0] read_sym_q1;
   logic             read_valid_q2;
   logic [SYM_W-1:0] read_sym_q2;
   logic [SYM_W-1:0] log_rdata;
   logic [SYM_W-1:0] antilog_rdata;
+  logic             log_fresh_q;
+  logic             antilog_fresh_q;
+  logic [SYM_W-1:0] log_held_q;
+  logic [SYM_W-1:0] antilog_held_q;
+  logic [SYM_W-1:0] log_value;
+  logic [SYM_W-1:0] antilog_value;
   logic [SYM_W-1:0] antilog_index;
 
   assign lookup_advance = !lookup_rsp_valid || lookup_rsp_ready;
   assign lookup_ready   = tables_valid && lookup_advance;
   assign lookup_fire    = lookup_valid && lookup_ready;
+  assign antilog_read   = lookup_advance && read_valid_q1;
   assign lookup_busy    = read_valid_q1 || read_valid_q2;
-  assign antilog_index  = (log_rdata == '0) ? '0 : order - log_rdata;
+  assign log_value      = log_fresh_q ? log_rdata : log_held_q;
+  assign antilog_value  = antilog_fresh_q ? antilog_rdata : antilog_held_q;
+  assign antilog_index  = (log_value == '0) ? '0 : order - log_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,13 +145,33 @@ module spb_gf_tables
     end
   end
 
+  // Read data capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_fresh_q     <= 1'b0;
+      antilog_fresh_q <= 1'b0;
+    end else begin
+      log_fresh_q     <= lookup_fire;
+      antilog_fresh_q <= antilog_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (log_fresh_q) begin
+      log_held_q <= log_rdata;
+    end
+    if (antilog_fresh_q) begin
+      antilog_held_q <= antilog_rdata;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (lookup_advance) begin
       read_sym_q1 <= lookup_sym;
       read_sym_q2 <= read_sym_q1;
       if (read_valid_q2) begin
         lookup_rsp_sym <= read_sym_q2;
-        lookup_rsp_inv <= (read_sym_q2 == '0) ? '0 : antilog_rdata;
+        lookup_rsp_inv <= (read_sym_q2 == '0) ? '0 : antilog_value;
       end
     end
   end
@@ -171,7 +196,7 @@ module spb_gf_tables
     .WIDTH(SYM_W)
   ) u_antilog_ram (
     .clk  (clk),
-    .req  (building_q || (lookup_advance && read_valid_q1)),
+    .req  (building_q || antilog_read),
     .we   (building_q),
     .addr (building_q ? step_q : antilog_index),
     .wdata(power_q),

@@ -386,6 +386,7 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0]              obs_renew;
 
   logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] retire_frame;
+  logic [NUM_DEC_SLOTS-1:0][   NM_W-1:0] slot_nm;
 
   assign mem_slot_frame   = slot_frame;
   assign mem_sealed_frame = slot_old_frame;
@@ -433,6 +434,7 @@ module spb_layer_sched
     // only stops while no sealed frame drains, so a stopped frame is always
     // sealed.
     assign info        = stage_info_all[slot_frame[s]];
+    assign slot_nm[s]  = info.cfg.nm;
     assign seal        = (state_q == SL_RUN) && !issue_busy && !draining && (stop || fetch_drained);
     assign renew       = (state_q == SL_OPEN) && slot_start[s];
     assign fetch_flush = seal;
@@ -611,8 +613,7 @@ module spb_layer_sched
   spb_layer_admit u_admit (
     .clk            (clk),
     .rst_n          (rst_n),
-    .frame_info     (stage_info_all),
-    .slot_frame     (slot_frame),
+    .slot_nm        (slot_nm),
     .release_want   (release_want),
     .slot_flowing   (slot_flowing),
     .slot_lane_valid(slot_lane_valid),
