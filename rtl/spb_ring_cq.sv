@@ -92,11 +92,18 @@ module spb_ring_cq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      fill_q  <= '0;
-      count_q <= '0;
+      head_q   <= '0;
+      tail_q   <= '0;
+      fill_q   <= '0;
+      count_q  <= '0;
+      filled_q <= '0;
     end else begin
+      if (acc_push) begin
+        filled_q[acc_ring][tail_q[acc_ring]] <= 1'b0;
+      end
+      if (cpl_valid) begin
+        filled_q[cpl.ring][fill_q[cpl.ring]] <= 1'b1;
+      end
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (acc_push && acc_ring == ring_t'(unsigned'(r))) begin
           tail_q[r] <= tail_q[r] + qptr_t'(1);
@@ -117,10 +124,8 @@ module spb_ring_cq
     if (acc_push) begin
       entry_q[acc_ring][tail_q[acc_ring]].tag    <= acc_tag;
       entry_q[acc_ring][tail_q[acc_ring]].seq    <= acc_seq;
-      filled_q[acc_ring][tail_q[acc_ring]]       <= 1'b0;
     end
     if (cpl_valid) begin
-      filled_q[cpl.ring][fill_q[cpl.ring]]            <= 1'b1;
       entry_q[cpl.ring][fill_q[cpl.ring]].op          <= cpl.op;
       entry_q[cpl.ring][fill_q[cpl.ring]].slot        <= cpl.slot;
       entry_q[cpl.ring][fill_q[cpl.ring]].status      <= cpl.status;
@@ -269,18 +274,21 @@ module spb_ring_cq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_q <= 1'b0;
+      match_q  <= '0;
     end else begin
       search_q <= abort_valid;
+      if (abort_valid) begin
+        for (int i = 0; i < CQ_DEPTH; i++) begin
+          match_q[i] <= entry_q[abort_ring][i].tag == abort_tag &&
+              qcount_t'(from_head(qptr_t'(unsigned'(i)), head_q[abort_ring])) < count_q[abort_ring];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (abort_valid) begin
       search_ring_q <= abort_ring;
-      for (int i = 0; i < CQ_DEPTH; i++) begin
-        match_q[i] <= entry_q[abort_ring][i].tag == abort_tag &&
-            qcount_t'(from_head(qptr_t'(unsigned'(i)), head_q[abort_ring])) < count_q[abort_ring];
-      end
     end
   end
 
