@@ -162,33 +162,42 @@ module spb_offload_cpl
   end
 
   // Final status: an AXI error aborts a job whose result was otherwise final
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_q <= '0;
+    end else begin
+      if (res_fire) begin
+        cpl_q.seq         <= core_res_job.seq;
+        cpl_q.ring        <= core_res_job.ring;
+        cpl_q.tag         <= core_res_job.tag;
+        cpl_q.status      <= core_res_status;
+        cpl_q.iters       <= core_res_iters;
+        cpl_q.gen         <= core_res_job.gen;
+        cpl_q.cause       <= core_res_cause;
+        cpl_q.harq_erased <= res_erased && (core_res_status == ST_CONVERGED || core_res_status == ST_FAILED);
+        cpl_q.op          <= core_res_job.op;
+        cpl_q.slot        <= core_res_job.slot;
+      end
+      if (state_q == R_CHECK && has_data && !write_data) begin
+        cpl_q.status      <= ST_ABORTED;
+        cpl_q.cause       <= track_cause;
+        cpl_q.iters       <= '0;
+        cpl_q.harq_erased <= 1'b0;
+      end
+      if (state_q == R_WAIT && out_done && out_err) begin
+        cpl_q.status      <= ST_ABORTED;
+        cpl_q.cause       <= CAUSE_AXI_WRITE;
+        cpl_q.iters       <= '0;
+        cpl_q.harq_erased <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (res_fire) begin
-      cpl_q.seq         <= core_res_job.seq;
-      cpl_q.ring        <= core_res_job.ring;
-      cpl_q.tag         <= core_res_job.tag;
-      cpl_q.status      <= core_res_status;
-      cpl_q.iters       <= core_res_iters;
-      cpl_q.gen         <= core_res_job.gen;
-      cpl_q.cause       <= core_res_cause;
-      cpl_q.harq_erased <= res_erased && (core_res_status == ST_CONVERGED || core_res_status == ST_FAILED);
-      cpl_q.op          <= core_res_job.op;
-      cpl_q.slot        <= core_res_job.slot;
-      tail_q            <= core_res_bits[TAIL_W-1:0];
-      out_cmd_addr      <= {out_line_q[core_res_job.seq[TAB_W-1:0]], 4'b0000};
-      out_cmd_len       <= (len_t'(core_res_bits) + len_t'(7)) >> 3;
-    end
-    if (state_q == R_CHECK && has_data && !write_data) begin
-      cpl_q.status      <= ST_ABORTED;
-      cpl_q.cause       <= track_cause;
-      cpl_q.iters       <= '0;
-      cpl_q.harq_erased <= 1'b0;
-    end
-    if (state_q == R_WAIT && out_done && out_err) begin
-      cpl_q.status      <= ST_ABORTED;
-      cpl_q.cause       <= CAUSE_AXI_WRITE;
-      cpl_q.iters       <= '0;
-      cpl_q.harq_erased <= 1'b0;
+      tail_q       <= core_res_bits[TAIL_W-1:0];
+      out_cmd_addr <= {out_line_q[core_res_job.seq[TAB_W-1:0]], 4'b0000};
+      out_cmd_len  <= (len_t'(core_res_bits) + len_t'(7)) >> 3;
     end
   end
 

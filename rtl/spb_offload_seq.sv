@@ -162,7 +162,6 @@ module spb_offload_seq
     logic [AXI_AW-1:0]     in_addr;
     logic [LEN_W-1:0]      length;
     logic [AXI_AW-1:0]     harq_addr;
-    logic                  marked;
   } entry_t;
 
   typedef enum logic [2:0] {
@@ -196,10 +195,13 @@ module spb_offload_seq
   logic                   head_valid;
   logic                   q_pop;
   logic [JOB_DEPTH-1:0]   mark;
+  logic [JOB_DEPTH-1:0]   marked_q;
+  logic                   head_marked;
 
   assign job_room   = q_count_q != qcount_t'(JOB_DEPTH);
   assign head_valid = q_count_q != '0;
   assign head       = queue_q[q_rd_q];
+  assign head_marked = marked_q[q_rd_q];
 
   always_comb begin
     incoming           = '0;
@@ -216,9 +218,16 @@ module spb_offload_seq
       q_rd_q    <= '0;
       q_wr_q    <= '0;
       q_count_q <= '0;
+      marked_q  <= '0;
     end else begin
+      for (int i = 0; i < JOB_DEPTH; i++) begin
+        if (mark[i]) begin
+          marked_q[i] <= 1'b1;
+        end
+      end
       if (job_push) begin
-        q_wr_q <= q_wr_q + qptr_t'(1);
+        q_wr_q             <= q_wr_q + qptr_t'(1);
+        marked_q[q_wr_q]   <= 1'b0;
       end
       if (q_pop) begin
         q_rd_q <= q_rd_q + qptr_t'(1);
@@ -228,11 +237,6 @@ module spb_offload_seq
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < JOB_DEPTH; i++) begin
-      if (mark[i]) begin
-        queue_q[i].marked <= 1'b1;
-      end
-    end
     if (job_push) begin
       queue_q[q_wr_q] <= incoming;
     end
@@ -254,18 +258,28 @@ module spb_offload_seq
 
   assign encode = head.job.op == OP_ENCODE;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gf256_q   <= 1'b0;
+      len_bad_q <= 1'b0;
+    end else begin
+      if (state_q == H_IDLE) begin
+        gf256_q <= head.hdr.m == FIELD_GF256;
+      end
+      if (state_q == H_CHECK && check_step_q == 2'd1) begin
+        len_bad_q <= (encode ? (len_t'(prod_q) + len_t'(7)) >> 3 : len_t'(prod_q)) != head.length;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == H_IDLE) begin
-      gf256_q <= head.hdr.m == FIELD_GF256;
-      diff_q  <= head.hdr.n - (encode ? head.hdr.mrows : head.hdr.punct[head.job.rv]);
+      diff_q <= head.hdr.n - (encode ? head.hdr.mrows : head.hdr.punct[head.job.rv]);
     end
     if (state_q == H_CHECK && check_step_q == 2'd0) begin
       prod_q <= gf256_q ? count_t'(diff_q) << 3 : (count_t'(diff_q) << 2) + (count_t'(diff_q) << 1);
       code_q <= gf256_q ? count_t'(head.hdr.n) << 3
                         : (count_t'(head.hdr.n) << 2) + (count_t'(head.hdr.n) << 1);
-    end
-    if (state_q == H_CHECK && check_step_q == 2'd1) begin
-      len_bad_q <= (encode ? (len_t'(prod_q) + len_t'(7)) >> 3 : len_t'(prod_q)) != head.length;
     end
   end
 
@@ -290,7 +304,7 @@ module spb_offload_seq
       fail_now_cause = head.job.copy_cause;
     end else if (len_bad_q) begin
       fail_now_cause = CAUSE_LENGTH;
-    end else if (head.marked) begin
+    end else if (head_marked) begin
       fail_now_cause = CAUSE_SW_ABORT;
     end else begin
       fail_now = 1'b0;
@@ -323,7 +337,7 @@ module spb_offload_seq
           end
         end
         H_LOCK: begin
-          if (head.marked) begin
+          if (head_marked) begin
             state_q <= H_FAILED;
           end else if (lock_grant) begin
             state_q <= H_ISSUE;
@@ -351,23 +365,28 @@ module spb_offload_seq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state_q == H_DECIDE) begin
-      fail_cause_q <= fail_now_cause;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_cause_q <= CAUSE_NONE;
       erase_q      <= 1'b0;
-    end
-    if (state_q == H_LOCK && head.marked) begin
-      fail_cause_q <= CAUSE_SW_ABORT;
-    end
-    if (lock_grant) begin
-      erase_q <= lock_erase;
+    end else begin
+      if (state_q == H_DECIDE) begin
+        fail_cause_q <= fail_now_cause;
+        erase_q      <= 1'b0;
+      end
+      if (state_q == H_LOCK && head_marked) begin
+        fail_cause_q <= CAUSE_SW_ABORT;
+      end
+      if (lock_grant) begin
+        erase_q <= lock_erase;
+      end
     end
   end
 
   assign q_pop = (core_job_fire && !(state_q == H_FAILED && head.job.copy_ok))
               || (state_q == H_LONE && core_llr_ready);
 
-  assign lock_req      = state_q == H_LOCK && !head.marked;
+  assign lock_req      = state_q == H_LOCK && !head_marked;
   assign lock_proc     = head.job.harq;
   assign lock_slot     = head.job.slot;
   assign lock_gen      = head.job.gen;
@@ -616,7 +635,7 @@ module spb_offload_seq
       llr_hold_q <= core_llr_valid && !core_llr_ready && !send_abort;
       if (stream_start) begin
         llr_last_sent_q  <= 1'b0;
-        llr_abort_pend_q <= start_hit || head.marked;
+        llr_abort_pend_q <= start_hit || head_marked;
         llr_drop_q       <= 1'b0;
         enc_done_q       <= 1'b0;
       end else begin
@@ -739,7 +758,7 @@ module spb_offload_seq
       end
       core_abort_q <= to_core && !failed_named;
       if (stream_start) begin
-        aborted_q <= start_hit || head.marked;
+        aborted_q <= start_hit || head_marked;
       end else if (stream_abort) begin
         aborted_q <= 1'b1;
       end
@@ -767,8 +786,11 @@ module spb_offload_seq
   // one job.
   logic [(1 << ERASED_W)-1:0] erased_q;
 
-  always_ff @(posedge clk) begin
-    if (core_job_fire) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erased_q <= '0;
+      failed_q <= '0;
+    end else if (core_job_fire) begin
       erased_q[head.job.seq[ERASED_W-1:0]] <= state_q == H_ISSUE && erase_q;
       failed_q[head.job.seq[ERASED_W-1:0]] <= state_q == H_FAILED;
     end
