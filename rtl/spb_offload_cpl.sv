@@ -2,10 +2,13 @@
 // spb_offload_cpl.sv : Offload results, output writes and completions
 // =============================================================================
 
-// Results leave the core in acceptance order and are finished one at a time.
-// A result waits until its stream has ended, so every write of the job has
-// its response before the completion goes to the ring. An AXI error on the
-// job's data turns a converged or failed result into ABORTED.
+// Results leave the core in acceptance order. A result waits until its stream
+// has ended, then its output data is written and it waits in the completion
+// queue for its write response while later results go ahead with their own
+// writes. Completions leave that queue in order, each after its own response,
+// so every write of a job has its response before the completion goes to the
+// ring. An AXI error on the job's data turns a converged or failed result into
+// ABORTED.
 module spb_offload_cpl
   import spb_pkg::*;
 #(
@@ -64,9 +67,13 @@ module spb_offload_cpl
   localparam int TABLE = 1 << TAB_W;
   localparam int LINE_W = AXI_AW - 4;
   localparam int TAIL_W = $clog2(AXIS_DW);
+  localparam int PEND_DEPTH = 4;
+  localparam int PW = $clog2(PEND_DEPTH);
 
   typedef logic [AXIS_DW-1:0] beat_t;
   typedef logic [LEN_W-1:0] len_t;
+  typedef logic [PW-1:0] pptr_t;
+  typedef logic [PW:0] pcount_t;
 
   typedef enum logic [2:0] {
     R_IDLE,
@@ -74,9 +81,13 @@ module spb_offload_cpl
     R_CMD,
     R_DATA,
     R_DRAIN,
-    R_WAIT,
-    R_DONE
+    R_PUSH
   } res_state_e;
+
+  typedef struct packed {
+    spb_cpl_t cpl;
+    logic     written;
+  } pend_t;
 
   // ---------------------------------------------------------------------------
   // Output address table
@@ -95,22 +106,26 @@ module spb_offload_cpl
   // Result
   // ---------------------------------------------------------------------------
   res_state_e        state_q;
-  spb_cpl_t          cpl_q;
+  spb_cpl_t          res_q;
   logic [TAIL_W-1:0] tail_q;
   logic              res_fire;
   logic              waiting;
   logic              has_data;
   logic              track_hit;
   logic              write_data;
+  logic              written_q;
+  logic              pend_push;
+  logic              pend_room;
 
   assign waiting        = stream_active && stream_seq == core_res_job.seq;
-  assign core_res_ready = state_q == R_IDLE && !waiting;
+  assign core_res_ready = state_q == R_IDLE && !waiting && pend_room;
   assign res_fire       = core_res_valid && core_res_ready;
   assign res_taken      = res_fire;
-  assign has_data       = cpl_q.status == ST_CONVERGED || cpl_q.status == ST_FAILED;
-  assign track_hit      = track_valid && track_seq == cpl_q.seq;
+  assign has_data       = res_q.status == ST_CONVERGED || res_q.status == ST_FAILED;
+  assign track_hit      = track_valid && track_seq == res_q.seq;
   assign track_pop      = state_q == R_CHECK && track_hit;
   assign write_data     = has_data && !(track_hit && track_cause != CAUSE_NONE);
+  assign pend_push      = state_q == R_PUSH;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +139,7 @@ module spb_offload_cpl
         end
         R_CHECK: begin
           if (!has_data) begin
-            state_q <= R_DONE;
+            state_q <= R_PUSH;
           end else if (write_data) begin
             state_q <= R_CMD;
           end else begin
@@ -138,20 +153,15 @@ module spb_offload_cpl
         end
         R_DATA: begin
           if (core_out_valid && out_ready && core_out_last) begin
-            state_q <= R_WAIT;
+            state_q <= R_PUSH;
           end
         end
         R_DRAIN: begin
           if (core_out_valid && core_out_last) begin
-            state_q <= R_DONE;
+            state_q <= R_PUSH;
           end
         end
-        R_WAIT: begin
-          if (out_done) begin
-            state_q <= R_DONE;
-          end
-        end
-        R_DONE: begin
+        R_PUSH: begin
           state_q <= R_IDLE;
         end
         default: begin
@@ -161,34 +171,32 @@ module spb_offload_cpl
     end
   end
 
-  // Final status: an AXI error aborts a job whose result was otherwise final
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_q <= '0;
+      res_q     <= '0;
+      written_q <= 1'b0;
     end else begin
       if (res_fire) begin
-        cpl_q.seq         <= core_res_job.seq;
-        cpl_q.ring        <= core_res_job.ring;
-        cpl_q.tag         <= core_res_job.tag;
-        cpl_q.status      <= core_res_status;
-        cpl_q.iters       <= core_res_iters;
-        cpl_q.gen         <= core_res_job.gen;
-        cpl_q.cause       <= core_res_cause;
-        cpl_q.harq_erased <= res_erased && (core_res_status == ST_CONVERGED || core_res_status == ST_FAILED);
-        cpl_q.op          <= core_res_job.op;
-        cpl_q.slot        <= core_res_job.slot;
+        res_q.seq         <= core_res_job.seq;
+        res_q.ring        <= core_res_job.ring;
+        res_q.tag         <= core_res_job.tag;
+        res_q.status      <= core_res_status;
+        res_q.iters       <= core_res_iters;
+        res_q.gen         <= core_res_job.gen;
+        res_q.cause       <= core_res_cause;
+        res_q.harq_erased <= res_erased && (core_res_status == ST_CONVERGED || core_res_status == ST_FAILED);
+        res_q.op          <= core_res_job.op;
+        res_q.slot        <= core_res_job.slot;
+        written_q         <= 1'b0;
       end
       if (state_q == R_CHECK && has_data && !write_data) begin
-        cpl_q.status      <= ST_ABORTED;
-        cpl_q.cause       <= track_cause;
-        cpl_q.iters       <= '0;
-        cpl_q.harq_erased <= 1'b0;
+        res_q.status      <= ST_ABORTED;
+        res_q.cause       <= track_cause;
+        res_q.iters       <= '0;
+        res_q.harq_erased <= 1'b0;
       end
-      if (state_q == R_WAIT && out_done && out_err) begin
-        cpl_q.status      <= ST_ABORTED;
-        cpl_q.cause       <= CAUSE_AXI_WRITE;
-        cpl_q.iters       <= '0;
-        cpl_q.harq_erased <= 1'b0;
+      if (state_q == R_CHECK && write_data) begin
+        written_q <= 1'b1;
       end
     end
   end
@@ -210,8 +218,105 @@ module spb_offload_cpl
   assign out_data       = (core_out_last && tail_q != '0)
                         ? core_out_data & ((beat_t'(1) << tail_q) - beat_t'(1)) : core_out_data;
 
-  assign cpl_valid   = state_q == R_DONE;
+  // ---------------------------------------------------------------------------
+  // Write responses
+  // ---------------------------------------------------------------------------
+  // Output writes end in command order. A response can arrive before its
+  // result reaches the head of the completion queue, so responses wait here.
+  // Every write still owed a response holds a completion queue entry or the
+  // result stage, so PEND_DEPTH entries never overflow.
+  logic [PEND_DEPTH-1:0] rsp_err_q;
+  pptr_t                 rsp_wr_q;
+  pptr_t                 rsp_rd_q;
+  pcount_t               rsp_count_q;
+  logic                  rsp_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_err_q   <= '0;
+      rsp_wr_q    <= '0;
+      rsp_rd_q    <= '0;
+      rsp_count_q <= '0;
+    end else begin
+      if (out_done) begin
+        rsp_err_q[rsp_wr_q] <= out_err;
+        rsp_wr_q            <= rsp_wr_q + pptr_t'(1);
+      end
+      if (rsp_pop) begin
+        rsp_rd_q <= rsp_rd_q + pptr_t'(1);
+      end
+      rsp_count_q <= rsp_count_q + pcount_t'(out_done) - pcount_t'(rsp_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion queue
+  // ---------------------------------------------------------------------------
+  pend_t   [PEND_DEPTH-1:0] pend_q;
+  pptr_t                    pend_wr_q;
+  pptr_t                    pend_rd_q;
+  pcount_t                  pend_count_q;
+  pend_t                    pend_head;
+  logic                     pend_pop;
+  logic                     head_err;
+  logic                     cpl_valid_q;
+  logic                     write_error_q;
+  spb_cpl_t                 cpl_q;
+
+  // The result stage holds at most one more result, taken only with a free
+  // entry.
+  assign pend_room = pend_count_q != pcount_t'(PEND_DEPTH);
+  assign pend_head = pend_q[pend_rd_q];
+  assign pend_pop  = pend_count_q != '0 && (!pend_head.written || rsp_count_q != '0);
+  assign rsp_pop   = pend_pop && pend_head.written;
+  assign head_err  = pend_head.written && rsp_err_q[rsp_rd_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_wr_q    <= '0;
+      pend_rd_q    <= '0;
+      pend_count_q <= '0;
+    end else begin
+      if (pend_push) begin
+        pend_wr_q <= pend_wr_q + pptr_t'(1);
+      end
+      if (pend_pop) begin
+        pend_rd_q <= pend_rd_q + pptr_t'(1);
+      end
+      pend_count_q <= pend_count_q + pcount_t'(pend_push) - pcount_t'(pend_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pend_push) begin
+      pend_q[pend_wr_q].cpl     <= res_q;
+      pend_q[pend_wr_q].written <= written_q;
+    end
+  end
+
+  // Final status: an AXI error aborts a job whose result was otherwise final
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid_q   <= 1'b0;
+      write_error_q <= 1'b0;
+      cpl_q         <= '0;
+    end else begin
+      cpl_valid_q   <= pend_pop;
+      write_error_q <= pend_pop && head_err;
+      if (pend_pop) begin
+        cpl_q <= pend_head.cpl;
+        if (head_err) begin
+          cpl_q.status      <= ST_ABORTED;
+          cpl_q.cause       <= CAUSE_AXI_WRITE;
+          cpl_q.iters       <= '0;
+          cpl_q.harq_erased <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign cpl_valid   = cpl_valid_q;
   assign cpl         = cpl_q;
-  assign write_error = state_q == R_WAIT && out_done && out_err;
+  assign write_error = write_error_q;
 
 endmodule
