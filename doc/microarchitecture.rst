@@ -19,8 +19,9 @@ No    Modules                                     Builds       Function
                                                                derived tables, reference counts,
                                                                jobs in flight
 2     spb_ring_fe, spb_ring_cq, spb_offload_io,   Offload      Rings, job acceptance, completion
-      spb_offload_seq, spb_offload_cpl,                        order, routing of encode and decode
-      spb_job_router                                           jobs
+      spb_offload_seq (spb_offload_queue,                      order, routing of encode and decode
+      spb_offload_stream, spb_offload_abort),                  jobs
+      spb_offload_cpl, spb_job_router
 2     spb_burst_fe, spb_burst_buf, spb_inline_io  Inline       Burst parser, job acceptance, output
       spb_inline_seq, spb_out_packet                           packets
 3     spb_dma, spb_dma_rd_chan, spb_dma_wr_chan   Offload      AXI4 manager

@@ -19,6 +19,9 @@ rtl/spb_ring_cq.sv
 rtl/spb_ring_fe.sv
 rtl/spb_harq_ctl.sv
 rtl/spb_rate_rec.sv
+rtl/spb_offload_queue.sv
+rtl/spb_offload_stream.sv
+rtl/spb_offload_abort.sv
 rtl/spb_offload_seq.sv
 rtl/spb_offload_cpl.sv
 rtl/spb_offload_io.sv

@@ -8,8 +8,8 @@ dv/checkers/spb_ring_cq_order_checker.sv
 dv/checkers/spb_ring_cq_order_bind.sv
 dv/checkers/spb_offload_io_checker.sv
 dv/checkers/spb_offload_io_bind.sv
-dv/checkers/spb_offload_seq_checker.sv
-dv/checkers/spb_offload_seq_bind.sv
+dv/checkers/spb_offload_stream_checker.sv
+dv/checkers/spb_offload_stream_bind.sv
 dv/checkers/spb_encoder_checker.sv
 dv/checkers/spb_encoder_bind.sv
 dv/checkers/spb_job_router_checker.sv

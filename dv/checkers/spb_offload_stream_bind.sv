@@ -1,8 +1,8 @@
 // =============================================================================
-// spb_offload_seq_bind.sv : Offload sequencer checker binding
+// spb_offload_stream_bind.sv : Offload stream checker binding
 // =============================================================================
 
-bind spb_offload_seq spb_offload_seq_checker u_offload_seq_checker (
+bind spb_offload_stream spb_offload_stream_checker u_offload_stream_checker (
   .clk          (clk),
   .rst_n        (rst_n),
   .stream_start (stream_start),

@@ -1,8 +1,8 @@
 // =============================================================================
-// spb_offload_seq_checker.sv : old-buffer read command of a stream
+// spb_offload_stream_checker.sv : old-buffer read command of a stream
 // =============================================================================
 
-module spb_offload_seq_checker (
+module spb_offload_stream_checker (
   input logic clk,
   input logic rst_n,
 

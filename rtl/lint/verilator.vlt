@@ -122,7 +122,14 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_cpl.sv" -match "*'core_res_job'
 // The queue keeps the input and HARQ addresses and the length of a descriptor;
 // its other fields travel in the job record, and the output address is held
 // by the result path.
-lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_seq.sv" -match "*'job_desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_queue.sv" -match "*'job_desc'*"
+
+// Offload stream
+// A stream keeps only the code size, puncturing and identity fields of the
+// head job.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_stream.sv" -match "*'head_job'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_stream.sv" -match "*'head_hdr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_offload_stream.sv" -match "*'head_derived'*"
 
 // Inline top
 // An Inline abort names no ring or tag, the ring register bus has no target in

@@ -8,6 +8,9 @@ rtl/spb_dma_wr_chan.sv
 rtl/spb_dma.sv
 rtl/spb_ring_cq.sv
 rtl/spb_ring_fe.sv
+rtl/spb_offload_queue.sv
+rtl/spb_offload_stream.sv
+rtl/spb_offload_abort.sv
 rtl/spb_offload_seq.sv
 rtl/spb_offload_cpl.sv
 rtl/spb_offload_io.sv
@@ -24,8 +27,8 @@ dv/checkers/spb_ring_cq_order_checker.sv
 dv/checkers/spb_ring_cq_order_bind.sv
 dv/checkers/spb_offload_io_checker.sv
 dv/checkers/spb_offload_io_bind.sv
-dv/checkers/spb_offload_seq_checker.sv
-dv/checkers/spb_offload_seq_bind.sv
+dv/checkers/spb_offload_stream_checker.sv
+dv/checkers/spb_offload_stream_bind.sv
 dv/tb/ring_fe/tb_ring_fe.sv
 dv/model/spb_alg.cpp
 dv/model/spb_profile.cpp
