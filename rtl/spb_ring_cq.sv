@@ -4,9 +4,10 @@
 
 // Each ring holds an entry from the acceptance of a job to the write of its
 // record. Completions arrive in acceptance order across all rings, so the
-// next unfilled entry of the named ring is the one completed. Records leave
-// one at a time in ring order; a failed write keeps the record at the head
-// until software clears CPL_ERROR.
+// next unfilled entry of the named ring is the one completed. Records are
+// written in ring order with several writes in flight, and an entry leaves
+// its queue with the response of its write. A failed write keeps the record
+// at the head until software clears CPL_ERROR.
 module spb_ring_cq
   import spb_pkg::*;
 (
@@ -137,36 +138,71 @@ module spb_ring_cq
   end
 
   // ---------------------------------------------------------------------------
-  // Completion ring indices
+  // Records in flight
   // ---------------------------------------------------------------------------
-  idx_t [NUM_RINGS-1:0] cq_tail_q;
-  logic [NUM_RINGS-1:0] phase_q;
-  logic [NUM_RINGS-1:0] ready;
+  // The records of a ring in flight are the entries from its head on, written
+  // at the ring indices from its tail on. Responses return in write order, so
+  // a queue of ring numbers names the ring of each response. After a failed
+  // write the later responses of its ring are dropped, and the ring issues
+  // again from its head once they are in. A ring stopped with records in
+  // flight also waits for them, so its next record takes its indices from the
+  // tail under the ring's current size.
+  localparam int REC_DEPTH = 4;
+  localparam int RW = $clog2(REC_DEPTH);
 
-  assign cq_tail = cq_tail_q;
+  typedef logic [RW-1:0] rptr_t;
+  typedef logic [RW:0] rcount_t;
+
+  idx_t    [NUM_RINGS-1:0] cq_tail_q;
+  logic    [NUM_RINGS-1:0] phase_q;
+  rcount_t [NUM_RINGS-1:0] flight_q;
+  rcount_t [NUM_RINGS-1:0] drop_q;
+  logic    [NUM_RINGS-1:0] drain_q;
+  qptr_t   [NUM_RINGS-1:0] issue_ptr_q;
+  idx_t    [NUM_RINGS-1:0] issue_idx_q;
+  logic    [NUM_RINGS-1:0] issue_phase_q;
+  qptr_t   [NUM_RINGS-1:0] next_ptr;
+  idx_t    [NUM_RINGS-1:0] next_idx;
+  logic    [NUM_RINGS-1:0] next_phase;
+  logic    [NUM_RINGS-1:0] ready;
+  ring_t   [REC_DEPTH-1:0] rsp_ring_q;
+  rptr_t                   rsp_wr_q;
+  rptr_t                   rsp_rd_q;
+  rcount_t                 rsp_count_q;
+  ring_t                   rsp_ring;
+  logic                    rsp_drop;
+  logic                    rsp_room;
+
+  assign cq_tail  = cq_tail_q;
+  assign rsp_ring = rsp_ring_q[rsp_rd_q];
+  assign rsp_drop = drop_q[rsp_ring] != '0;
+  assign rsp_room = rsp_count_q != rcount_t'(REC_DEPTH);
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      ready[r] = count_q[r] != '0 && filled_q[r][head_q[r]] && !cq_stopped[r]
-              && ((cq_tail_q[r] + idx_t'(1)) & cq_mask[r]) != (cq_head[r] & cq_mask[r]);
+      next_ptr[r]   = flight_q[r] == '0 ? head_q[r] : issue_ptr_q[r];
+      next_idx[r]   = flight_q[r] == '0 ? cq_tail_q[r] : issue_idx_q[r];
+      next_phase[r] = flight_q[r] == '0 ? phase_q[r] : issue_phase_q[r];
+      ready[r] = qcount_t'(flight_q[r]) < count_q[r] && filled_q[r][next_ptr[r]] && !cq_stopped[r]
+              && drop_q[r] == '0 && !drain_q[r] && !(rec_failed && rsp_ring == ring_t'(unsigned'(r)))
+              && ((next_idx[r] + idx_t'(1)) & cq_mask[r]) != (cq_head[r] & cq_mask[r]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Record writer, one record at a time, round robin
+  // Record writer, round robin
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
     W_IDLE,
     W_CMD,
-    W_DATA,
-    W_WAIT
+    W_DATA
   } wr_state_e;
 
   wr_state_e    wr_state_q;
-  ring_t        wr_ring_q;
   ring_t        rr_q;
   ring_t        pick;
   logic         any;
+  logic         issue;
   logic         beat_q;
   spb_cpl_rec_t record_q;
   entry_t       head_entry;
@@ -184,19 +220,18 @@ module spb_ring_cq
     end
   end
 
-  assign head_entry = entry_q[pick][head_q[pick]];
+  assign issue      = wr_state_q == W_IDLE && any && rsp_room;
+  assign head_entry = entry_q[pick][next_ptr[pick]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_state_q <= W_IDLE;
       rr_q       <= '0;
       beat_q     <= 1'b0;
-      cq_tail_q  <= '0;
-      phase_q    <= '1;
     end else begin
       case (wr_state_q)
         W_IDLE: begin
-          if (any) begin
+          if (issue) begin
             wr_state_q <= W_CMD;
             rr_q       <= pick + ring_t'(1);
           end
@@ -211,18 +246,7 @@ module spb_ring_cq
           if (rec_ready) begin
             beat_q <= 1'b1;
             if (beat_q) begin
-              wr_state_q <= W_WAIT;
-            end
-          end
-        end
-        W_WAIT: begin
-          if (rec_done) begin
-            wr_state_q <= W_IDLE;
-            if (!rec_err) begin
-              cq_tail_q[wr_ring_q] <= (cq_tail_q[wr_ring_q] + idx_t'(1)) & cq_mask[wr_ring_q];
-              if (((cq_tail_q[wr_ring_q] + idx_t'(1)) & cq_mask[wr_ring_q]) == '0) begin
-                phase_q[wr_ring_q] <= !phase_q[wr_ring_q];
-              end
+              wr_state_q <= W_IDLE;
             end
           end
         end
@@ -234,31 +258,107 @@ module spb_ring_cq
   end
 
   always_ff @(posedge clk) begin
-    if (wr_state_q == W_IDLE && any) begin
-      wr_ring_q                <= pick;
-      record_q                 <= '0;
-      record_q.tag             <= head_entry.tag;
-      record_q.status          <= head_entry.status;
-      record_q.iters           <= head_entry.iters;
-      record_q.gen             <= head_entry.gen;
-      record_q.cause           <= head_entry.cause;
-      record_q.harq_erased     <= head_entry.harq_erased;
-      record_q.op              <= head_entry.op;
-      record_q.slot            <= head_entry.slot;
-      record_q.seq             <= head_entry.seq;
-      record_q.phase           <= phase_q[pick];
-      rec_cmd_addr             <= {cq_line[pick] + (AXI_AW - 4)'(cq_tail_q[pick]), 4'b0000};
+    if (issue) begin
+      record_q             <= '0;
+      record_q.tag         <= head_entry.tag;
+      record_q.status      <= head_entry.status;
+      record_q.iters       <= head_entry.iters;
+      record_q.gen         <= head_entry.gen;
+      record_q.cause       <= head_entry.cause;
+      record_q.harq_erased <= head_entry.harq_erased;
+      record_q.op          <= head_entry.op;
+      record_q.slot        <= head_entry.slot;
+      record_q.seq         <= head_entry.seq;
+      record_q.phase       <= next_phase[pick];
+      rec_cmd_addr         <= {cq_line[pick] + (AXI_AW - 4)'(next_idx[pick]), 4'b0000};
     end
   end
 
   assign rec_cmd_valid = wr_state_q == W_CMD;
   assign rec_valid     = wr_state_q == W_DATA;
   assign rec_data      = beat_q ? record_q[2*AXIS_DW-1:AXIS_DW] : record_q[AXIS_DW-1:0];
-  assign pop           = wr_state_q == W_WAIT && rec_done && !rec_err;
-  assign pop_ring      = wr_ring_q;
-  assign rec_written   = pop;
-  assign rec_failed    = wr_state_q == W_WAIT && rec_done && rec_err;
-  assign rec_ring      = wr_ring_q;
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+  assign pop         = rec_done && !rsp_drop && !rec_err;
+  assign pop_ring    = rsp_ring;
+  assign rec_written = pop;
+  assign rec_failed  = rec_done && !rsp_drop && rec_err;
+  assign rec_ring    = rsp_ring;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_wr_q    <= '0;
+      rsp_rd_q    <= '0;
+      rsp_count_q <= '0;
+    end else begin
+      if (issue) begin
+        rsp_wr_q <= rsp_wr_q + rptr_t'(1);
+      end
+      if (rec_done) begin
+        rsp_rd_q <= rsp_rd_q + rptr_t'(1);
+      end
+      rsp_count_q <= rsp_count_q + rcount_t'(issue) - rcount_t'(rec_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      rsp_ring_q[rsp_wr_q] <= pick;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_tail_q     <= '0;
+      phase_q       <= '1;
+      flight_q      <= '0;
+      drop_q        <= '0;
+      drain_q       <= '0;
+      issue_ptr_q   <= '0;
+      issue_idx_q   <= '0;
+      issue_phase_q <= '1;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        logic issue_here;
+        logic done_here;
+        issue_here = issue && pick == ring_t'(unsigned'(r));
+        done_here  = rec_done && rsp_ring == ring_t'(unsigned'(r));
+
+        flight_q[r] <= flight_q[r] + rcount_t'(issue_here) - rcount_t'(done_here);
+
+        if (done_here && drop_q[r] != '0) begin
+          drop_q[r] <= drop_q[r] - rcount_t'(1);
+        end else if (done_here && rec_err) begin
+          drop_q[r] <= flight_q[r] - rcount_t'(1);
+        end
+
+        if (cq_stopped[r] && flight_q[r] != '0) begin
+          drain_q[r] <= 1'b1;
+        end else if (flight_q[r] == '0) begin
+          drain_q[r] <= 1'b0;
+        end
+
+        if (issue_here) begin
+          issue_ptr_q[r] <= next_ptr[r] + qptr_t'(1);
+          issue_idx_q[r] <= (next_idx[r] + idx_t'(1)) & cq_mask[r];
+          if (((next_idx[r] + idx_t'(1)) & cq_mask[r]) == '0) begin
+            issue_phase_q[r] <= !next_phase[r];
+          end else begin
+            issue_phase_q[r] <= next_phase[r];
+          end
+        end
+
+        if (done_here && !rsp_drop && !rec_err) begin
+          cq_tail_q[r] <= (cq_tail_q[r] + idx_t'(1)) & cq_mask[r];
+          if (((cq_tail_q[r] + idx_t'(1)) & cq_mask[r]) == '0) begin
+            phase_q[r] <= !phase_q[r];
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Abort search

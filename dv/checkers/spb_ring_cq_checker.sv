@@ -22,6 +22,7 @@ module spb_ring_cq_checker
   input logic     [NUM_RINGS-1:0][(1<<QW)-1:0]              filled_q,
   input logic     [NUM_RINGS-1:0][(1<<QW)-1:0][ENTRY_W-1:0] entry_q,
   input logic     [    SEQ_W-1:0]                           record_seq,
+  input logic                                               rec_done,
   input logic                                               rec_written,
   input logic     [NUM_RINGS-1:0]                           cq_stopped,
   input logic     [   RING_W-1:0]                           rec_ring,
@@ -77,9 +78,31 @@ module spb_ring_cq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     pop |-> count_q[pop_ring] != '0 && filled_q[pop_ring][head_q[pop_ring]]);
 
+  // Records in write order, each taken in the cycle after its issue
+  logic [SEQ_W-1:0] issued_q [$];
+  logic             loaded_q;
+  logic [SEQ_W-1:0] written_seq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q.delete();
+      loaded_q = 1'b0;
+    end else begin
+      if (rec_done && issued_q.size() != 0) begin
+        void'(issued_q.pop_front());
+      end
+      if (loaded_q) begin
+        issued_q.push_back(record_seq);
+      end
+      loaded_q = rec_start;
+    end
+  end
+
+  assign written_seq = issued_q.size() != 0 ? issued_q[0] : '0;
+
   a_pop_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_written |-> record_seq == entry_seq[rec_ring][head_q[rec_ring]]);
+    rec_written |-> issued_q.size() != 0 && written_seq == entry_seq[rec_ring][head_q[rec_ring]]);
 
   a_start_running :
   assert property (@(posedge clk) disable iff (!rst_n) rec_start |-> !cq_stopped[rec_pick]);

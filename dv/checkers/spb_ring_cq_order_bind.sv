@@ -12,14 +12,18 @@ bind spb_ring_cq spb_ring_cq_order_checker u_ring_cq_order_checker (
   .cpl_valid    (cpl_valid),
   .cpl          (cpl),
   .ready        (ready),
+  .issue        (issue),
+  .pick         (pick),
+  .rsp_full     (!rsp_room),
   .rec_cmd_valid(rec_cmd_valid),
   .rec_cmd_ready(rec_cmd_ready),
   .rec_valid    (rec_valid),
   .rec_ready    (rec_ready),
-  .waiting      (wr_state_q == W_WAIT),
+  .rec_data     (rec_data),
+  .counted      (!rsp_drop),
   .rec_done     (rec_done),
   .rec_err      (rec_err),
   .rec_written  (rec_written),
   .rec_ring     (rec_ring),
-  .record       (record_q)
+  .rec_failed   (rec_failed)
 );

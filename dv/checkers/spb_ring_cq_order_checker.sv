@@ -15,17 +15,21 @@ module spb_ring_cq_order_checker
   input logic                  cpl_valid,
   input spb_cpl_t              cpl,
 
-  input logic         [NUM_RINGS-1:0] ready,
-  input logic                         rec_cmd_valid,
-  input logic                         rec_cmd_ready,
-  input logic                         rec_valid,
-  input logic                         rec_ready,
-  input logic                         waiting,
-  input logic                         rec_done,
-  input logic                         rec_err,
-  input logic                         rec_written,
-  input logic         [   RING_W-1:0] rec_ring,
-  input spb_cpl_rec_t                 record
+  input logic [NUM_RINGS-1:0] ready,
+  input logic                 issue,
+  input logic [   RING_W-1:0] pick,
+  input logic                 rsp_full,
+  input logic                 rec_cmd_valid,
+  input logic                 rec_cmd_ready,
+  input logic                 rec_valid,
+  input logic                 rec_ready,
+  input logic [  AXIS_DW-1:0] rec_data,
+  input logic                 counted,
+  input logic                 rec_done,
+  input logic                 rec_err,
+  input logic                 rec_written,
+  input logic [   RING_W-1:0] rec_ring,
+  input logic                 rec_failed
 );
 
   // ---------------------------------------------------------------------------
@@ -70,13 +74,44 @@ module spb_ring_cq_order_checker
   end
 
   // ---------------------------------------------------------------------------
+  // Records on the write data port, in write order
+  // ---------------------------------------------------------------------------
+  // A record is two beats, low half first. Write responses return in write
+  // order, so the oldest record sent is the one a response ends.
+  spb_cpl_rec_t         sent_q   [$];
+  logic [AXIS_DW-1:0]   low_q;
+  logic                 high_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q.delete();
+      high_q = 1'b0;
+    end else begin
+      if (rec_done && sent_q.size() != 0) begin
+        void'(sent_q.pop_front());
+      end
+      if (rec_valid && rec_ready) begin
+        if (high_q) begin
+          sent_q.push_back(spb_cpl_rec_t'({rec_data, low_q}));
+        end
+        low_q  = rec_data;
+        high_q = !high_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Record against the oldest job of its ring
   // ---------------------------------------------------------------------------
-  logic written_owed;
-  logic written_own;
-  job_t oldest;
+  logic         written_owed;
+  logic         written_own;
+  logic         sent_owed;
+  job_t         oldest;
+  spb_cpl_rec_t record;
 
   always_comb begin
+    sent_owed    = sent_q.size() != 0;
+    record       = sent_owed ? sent_q[0] : '0;
     written_owed = jobs_q[rec_ring].size() != 0;
     oldest       = written_owed ? jobs_q[rec_ring][0] : '0;
     written_own  = oldest.completed
@@ -88,8 +123,16 @@ module spb_ring_cq_order_checker
   end
 
   a_written_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_written == (waiting && rec_done && !rec_err))
+  assert property (@(posedge clk) disable iff (!rst_n) rec_written == (counted && rec_done && !rec_err))
   else $error("record counted as written %0d against its write response", rec_written);
+
+  a_failed_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_failed == (counted && rec_done && rec_err))
+  else $error("record counted as failed %0d against its write response", rec_failed);
+
+  a_response_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_done |-> sent_owed)
+  else $error("record write response with no record sent");
 
   a_written_owed :
   assert property (@(posedge clk) disable iff (!rst_n) rec_written |-> written_owed)
@@ -108,21 +151,21 @@ module spb_ring_cq_order_checker
     );
 
   // ---------------------------------------------------------------------------
-  // Write within the bound
+  // Issue within the bound
   // ---------------------------------------------------------------------------
-  // A record ready at the head of its ring waits at most BASE cycles plus the
-  // cycles in which the write side held the command, a beat or the response:
-  // one write of every other ring, with its pick, and its own. A failed write
-  // in the wait voids the count, as the record may go round again.
+  // A record ready to go is issued within BASE cycles plus the cycles in which
+  // the write side held the command or a beat, or had every response slot in
+  // use: one write of every other ring, and its pick. A failed write in the
+  // wait voids the count, as the record may go round again.
   localparam int WRITE_CYCLES = 4;
-  localparam int BASE = (NUM_RINGS - 1) * (WRITE_CYCLES + 1) + WRITE_CYCLES;
+  localparam int BASE = (NUM_RINGS - 1) * WRITE_CYCLES + 1;
 
   int unsigned          wait_q   [NUM_RINGS];
   int unsigned          stalls_q [NUM_RINGS];
   logic [NUM_RINGS-1:0] clean_q;
   logic                 stalled;
 
-  assign stalled = (rec_cmd_valid && !rec_cmd_ready) || (rec_valid && !rec_ready) || (waiting && !rec_done);
+  assign stalled = (rec_cmd_valid && !rec_cmd_ready) || (rec_valid && !rec_ready) || rsp_full;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,14 +176,14 @@ module spb_ring_cq_order_checker
       clean_q <= '1;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        if (!ready[r] || (rec_written && rec_ring == RING_W'(unsigned'(r)))) begin
+        if (!ready[r] || (issue && pick == RING_W'(unsigned'(r)))) begin
           wait_q[r]   <= 0;
           stalls_q[r] <= 0;
           clean_q[r]  <= 1'b1;
         end else begin
           wait_q[r]   <= wait_q[r] + 1;
           stalls_q[r] <= stalls_q[r] + (stalled ? 1 : 0);
-          if (waiting && rec_done && rec_err) begin
+          if (rec_failed) begin
             clean_q[r] <= 1'b0;
           end
         end
@@ -197,6 +240,9 @@ module spb_ring_cq_order_checker
   cover property (@(posedge clk) disable iff (!rst_n) rec_err);
 
   c_record_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) waiting);
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_full);
+
+  c_records_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) sent_q.size() > 1);
 
 endmodule

@@ -20,9 +20,10 @@ bind spb_ring_cq spb_ring_cq_checker #(
   .filled_q   (filled_q),
   .entry_q    (entry_q),
   .record_seq (record_q.seq),
+  .rec_done   (rec_done),
   .rec_written(rec_written),
   .cq_stopped (cq_stopped),
   .rec_ring   (rec_ring),
-  .rec_start  (wr_state_q == W_IDLE && any),
+  .rec_start  (issue),
   .rec_pick   (pick)
 );

@@ -17,12 +17,12 @@ coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 167          // default: beg
 coverage_off -file "*rtl/spb_offload_queue.sv" -lines 274        // default: begin
 coverage_off -file "*rtl/spb_offload_stream.sv" -lines 318       // default: begin
 coverage_off -file "*rtl/spb_output.sv" -lines 185               // default: begin
+coverage_off -file "*rtl/spb_ring_cq.sv" -lines 253              // default: begin
 coverage_off -file "*rtl/spb_router_enc.sv" -lines 342           // default: begin
 
 // Default arm of a case over every encoding of its state, never taken
 coverage_off -file "*rtl/spb_job_router.sv" -lines 305           // default: begin
 coverage_off -file "*rtl/spb_profile_mgr.sv" -lines 209          // default:    edge_state_q <= ED_IDLE;
-coverage_off -file "*rtl/spb_ring_cq.sv" -lines 229              // default: begin
 coverage_off -file "*rtl/spb_ring_fe.sv" -lines 351              // default: begin
 
 // Default arm of a case over every encoding of the access target, never taken

@@ -31,6 +31,8 @@ module fv_ring_cq
 
   localparam int QW      = $clog2(CQ_DEPTH);
   localparam int COUNT_W = QW + 1;
+  localparam int RECS    = 4;
+  localparam int RW      = $clog2(RECS);
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -128,17 +130,31 @@ module fv_ring_cq
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // Jobs are accepted only while the ring has room, and a completion names a
-  // ring with a job accepted before this cycle and not yet completed.
-  logic push_room;
-  logic cpl_owed;
+  // Jobs are accepted only while the ring has room, a completion names a
+  // ring with a job accepted before this cycle and not yet completed, and a
+  // write response comes only for a record whose beats have all been sent.
+  logic         push_room;
+  logic         cpl_owed;
+  logic [RW:0]  sent_q;
+  logic         sent_end;
 
   assign push_room = !acc_push || held[acc_ring] < count_t'(unsigned'(CQ_DEPTH));
   assign cpl_owed  = !cpl_valid || open_q[cpl.ring] != '0;
+  assign sent_end  = rec_valid && rec_ready && u_dut.beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= sent_q + (RW + 1)'(sent_end) - (RW + 1)'(rec_done);
+    end
+  end
 
   m_push_room: assume property (@(posedge clk) push_room);
 
   m_cpl_owed: assume property (@(posedge clk) cpl_owed);
+
+  m_done_owed: assume property (@(posedge clk) !rst_n || !rec_done || sent_q != '0);
 
   // ---------------------------------------------------------------------------
   // Tracked job
@@ -217,28 +233,41 @@ module fv_ring_cq
   // Exactly once, in order
   // ---------------------------------------------------------------------------
   // Nothing leaves a ring that holds no job. The tracked job leaves when every
-  // earlier job of its ring has left, after its completion, with its own
-  // identity and its own completion fields.
-  spb_cpl_rec_t record;
-  logic         record_own;
-  logic         pop_owed;
+  // earlier job of its ring has left, after its completion, by the response
+  // to the write of its own record, which carries its own identity and its
+  // own completion fields.
+  logic             record_own;
+  logic             pop_owed;
+  logic [QW-1:0]    track_at;
+  logic             track_issue;
+  logic [RECS-1:0]  track_slot_q;
 
-  assign record = u_dut.record_q;
+  assign track_at    = QW'(u_dut.head_q[track_ring_q] + QW'(ahead_q));
+  assign track_issue = tracked_q && !left_q && u_dut.issue && u_dut.pick == track_ring_q
+                    && u_dut.next_ptr[track_ring_q] == track_at;
+
+  always_ff @(posedge clk) begin
+    if (u_dut.issue) begin
+      track_slot_q[u_dut.rsp_wr_q] <= track_issue;
+    end
+  end
 
   always_comb begin
-    record_own = record.tag == track_tag_q && record.seq == track_seq_q
-              && record.status == track_cpl_q.status && record.iters == track_cpl_q.iters
-              && record.gen == track_cpl_q.gen && record.cause == track_cpl_q.cause
-              && record.harq_erased == track_cpl_q.harq_erased && record.op == track_cpl_q.op
-              && record.slot == track_cpl_q.slot;
+    record_own = u_dut.head_entry.tag == track_tag_q && u_dut.head_entry.seq == track_seq_q
+              && u_dut.head_entry.status == track_cpl_q.status && u_dut.head_entry.iters == track_cpl_q.iters
+              && u_dut.head_entry.gen == track_cpl_q.gen && u_dut.head_entry.cause == track_cpl_q.cause
+              && u_dut.head_entry.harq_erased == track_cpl_q.harq_erased && u_dut.head_entry.op == track_cpl_q.op
+              && u_dut.head_entry.slot == track_cpl_q.slot;
     pop_owed = !rec_written || in_queue_q[rec_ring] != '0;
   end
 
   fv_pop_owed: assert property (@(posedge clk) !rst_n || pop_owed);
 
-  fv_track_completed: assert property (@(posedge clk) !rst_n || !track_pop || completed_q);
+  fv_track_completed: assert property (@(posedge clk) !rst_n || !track_issue || completed_q);
 
-  fv_track_record: assert property (@(posedge clk) !rst_n || !track_pop || record_own);
+  fv_track_record: assert property (@(posedge clk) !rst_n || !track_issue || record_own);
+
+  fv_track_response: assert property (@(posedge clk) !rst_n || !track_pop || track_slot_q[u_dut.rsp_rd_q]);
 
   // ---------------------------------------------------------------------------
   // Lemmas for induction
@@ -247,12 +276,15 @@ module fv_ring_cq
   // the tracked job sits where its counts place it.
   logic [NUM_RINGS-1:0] ring_sized;
   logic [NUM_RINGS-1:0] ring_filled;
-  logic                 writer_head;
+  logic [NUM_RINGS-1:0] ring_flight;
+  logic                 slots_placed;
+  logic                 sent_placed;
   logic                 track_placed;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
       count_t done_count;
+      int     slots;
       done_count    = in_queue_q[r] - open_q[r];
       ring_sized[r] = u_dut.count_q[r] == in_queue_q[r]
                    && in_queue_q[r] <= count_t'(unsigned'(CQ_DEPTH))
@@ -266,27 +298,52 @@ module fv_ring_cq
           ring_filled[r] = 1'b0;
         end
       end
-    end
 
-    writer_head = !u_dut.u_ring_cq_lemmas.writing
-               || (u_dut.count_q[u_dut.wr_ring_q] != '0
-                   && u_dut.filled_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]]
-                   && record.tag == u_dut.entry_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]].tag
-                   && record.seq == u_dut.entry_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]].seq
-                   && record.status == u_dut.entry_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]].status
-                   && record.iters == u_dut.entry_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]].iters
-                   && record.gen == u_dut.entry_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]].gen
-                   && record.cause == u_dut.entry_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]].cause
-                   && record.harq_erased == u_dut.entry_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]].harq_erased
-                   && record.op == u_dut.entry_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]].op
-                   && record.slot == u_dut.entry_q[u_dut.wr_ring_q][u_dut.head_q[u_dut.wr_ring_q]].slot);
+      // Writes in flight: every one of a dropping ring is stale, and those of
+      // any other ring are of its entries from the head on.
+      slots = 0;
+      for (int k = 0; k < RECS; k++) begin
+        if (k < int'(u_dut.rsp_count_q) && u_dut.rsp_ring_q[RW'(u_dut.rsp_rd_q + RW'(unsigned'(k)))] == RING_W'(unsigned'(r))) begin
+          slots++;
+        end
+      end
+      ring_flight[r] = int'(u_dut.flight_q[r]) == slots
+                    && (u_dut.drop_q[r] == '0 || u_dut.drop_q[r] == u_dut.flight_q[r])
+                    && (u_dut.drop_q[r] != '0 || count_t'(u_dut.flight_q[r]) <= done_count)
+                    && (u_dut.drop_q[r] != '0 || u_dut.flight_q[r] == '0
+                        || u_dut.issue_ptr_q[r] == QW'(u_dut.head_q[r] + QW'(u_dut.flight_q[r])));
+    end
   end
 
-  logic [QW-1:0] track_at;
+  // A slot of a ring that is not dropping holds the write of the entry its
+  // place among the ring's slots names, and its tracked mark says whether that
+  // entry is the tracked job.
+  always_comb begin
+    slots_placed = int'(u_dut.rsp_count_q) <= RECS
+                && RW'(u_dut.rsp_wr_q - u_dut.rsp_rd_q) == RW'(u_dut.rsp_count_q);
+    for (int k = 0; k < RECS; k++) begin
+      logic [RING_W-1:0] ring;
+      int                place;
+      ring  = u_dut.rsp_ring_q[RW'(u_dut.rsp_rd_q + RW'(unsigned'(k)))];
+      place = 0;
+      for (int j = 0; j < k; j++) begin
+        if (u_dut.rsp_ring_q[RW'(u_dut.rsp_rd_q + RW'(unsigned'(j)))] == ring) begin
+          place++;
+        end
+      end
+      if (k < int'(u_dut.rsp_count_q) && u_dut.drop_q[ring] == '0
+          && track_slot_q[RW'(u_dut.rsp_rd_q + RW'(unsigned'(k)))]
+             != (tracked_q && !left_q && ring == track_ring_q && place == int'(ahead_q))) begin
+        slots_placed = 1'b0;
+      end
+    end
+  end
+
+  assign sent_placed = int'(u_dut.wr_state_q) <= 2 && int'(sent_q) == int'(u_dut.rsp_count_q) - (int'(u_dut.wr_state_q) != 0 ? 1 : 0);
+
   count_t        track_done;
 
   always_comb begin
-    track_at     = QW'(u_dut.head_q[track_ring_q] + QW'(ahead_q));
     track_done   = in_queue_q[track_ring_q] - open_q[track_ring_q];
     track_placed = (!completed_q || tracked_q) && (!left_q || completed_q);
     if (tracked_q && !left_q) begin
@@ -314,7 +371,11 @@ module fv_ring_cq
 
   fv_ring_filled: assert property (@(posedge clk) !rst_n || &ring_filled);
 
-  fv_writer_head: assert property (@(posedge clk) !rst_n || writer_head);
+  fv_ring_flight: assert property (@(posedge clk) !rst_n || &ring_flight);
+
+  fv_slots_placed: assert property (@(posedge clk) !rst_n || slots_placed);
+
+  fv_sent_placed: assert property (@(posedge clk) !rst_n || sent_placed);
 
   fv_track_placed: assert property (@(posedge clk) !rst_n || track_placed);
 

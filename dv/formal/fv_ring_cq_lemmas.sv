@@ -3,7 +3,8 @@
 // =============================================================================
 
 // A record write starts only on a running ring, and a record counts as
-// written exactly when its write ends without an error.
+// written exactly when its write ends without an error and its ring is not
+// dropping the responses after a failed write.
 module fv_ring_cq_lemmas
   import spb_pkg::*;
 (
@@ -12,8 +13,7 @@ module fv_ring_cq_lemmas
   input  logic                     rec_start,
   input  logic [RING_W-1:0]        rec_pick,
   input  logic [NUM_RINGS-1:0]     cq_stopped,
-  input  logic                     writing,
-  input  logic                     waiting,
+  input  logic                     counted,
   input  logic                     rec_done,
   input  logic                     rec_err,
   input  logic                     rec_written
@@ -21,7 +21,7 @@ module fv_ring_cq_lemmas
 
   logic write_ok;
 
-  assign write_ok = waiting && rec_done && !rec_err;
+  assign write_ok = counted && rec_done && !rec_err;
 
   fv_start_running: assert property (@(posedge clk) !rst_n || !rec_start || !cq_stopped[rec_pick]);
 
@@ -32,11 +32,10 @@ endmodule
 bind spb_ring_cq fv_ring_cq_lemmas u_ring_cq_lemmas (
   .clk        (clk),
   .rst_n      (rst_n),
-  .rec_start  (wr_state_q == W_IDLE && any),
+  .rec_start  (issue),
   .rec_pick   (pick),
   .cq_stopped (cq_stopped),
-  .writing    (wr_state_q != W_IDLE),
-  .waiting    (wr_state_q == W_WAIT),
+  .counted    (!rsp_drop),
   .rec_done   (rec_done),
   .rec_err    (rec_err),
   .rec_written(rec_written)

@@ -4,13 +4,13 @@
 
 // Rings run, every completion ring in memory has room, writes do not fail,
 // and each handshake of the record write waits at most LATENCY cycles for
-// its ready or its response. A record that is complete and at the head of
-// its ring is then written at most LIMIT cycles after it became ready.
+// its ready or its response. A ring with a complete record to write then
+// has its write issued at most LIMIT cycles after it became ready.
 module fv_ring_cq_progress
   import spb_pkg::*;
 #(
   parameter int LATENCY = 1,
-  parameter int LIMIT   = 16 * (LATENCY + 1) + 4
+  parameter int LIMIT   = 4 * (3 * (LATENCY + 1) + 1)
 ) (
   input  logic                                     clk,
   input  logic [NUM_RINGS-1:0][AXI_AW-5:0]         cq_line,
@@ -100,7 +100,7 @@ module fv_ring_cq_progress
   // Environment
   // ---------------------------------------------------------------------------
   // Jobs are accepted only while the ring has room, and software keeps room
-  // in every completion ring.
+  // in every completion ring for the next record to be written.
   logic push_room;
   logic cq_room;
 
@@ -108,7 +108,7 @@ module fv_ring_cq_progress
     push_room = !acc_push || held[acc_ring] < COUNT_W'(unsigned'(CQ_DEPTH));
     cq_room   = 1'b1;
     for (int r = 0; r < NUM_RINGS; r++) begin
-      if (((cq_tail[r] + 1'b1) & cq_mask[r]) == (cq_head[r] & cq_mask[r])) begin
+      if (((u_dut.next_idx[r] + 1'b1) & cq_mask[r]) == (cq_head[r] & cq_mask[r])) begin
         cq_room = 1'b0;
       end
     end
@@ -119,7 +119,8 @@ module fv_ring_cq_progress
   m_cq_room: assume property (@(posedge clk) cq_room);
 
   // The command and each beat wait at most LATENCY cycles for their ready,
-  // and the response comes at most LATENCY cycles after the second beat.
+  // and each response comes at most LATENCY cycles after the second beat of
+  // its record.
   logic               beat_odd_q;
   logic               resp_owed_q;
   logic               stalled;
@@ -152,12 +153,13 @@ module fv_ring_cq_progress
   // ---------------------------------------------------------------------------
   // Progress within a bound
   // ---------------------------------------------------------------------------
-  // age counts the cycles a ring has had a record ready at its head without
-  // writing it, and stalls the cycles of those in which the write side held
-  // a handshake. Without stalls a record waits at most BASE cycles: one write
-  // of every other ring (WRITE0 cycles and a pick each) and its own.
+  // age counts the cycles a ring has had a record ready without its write
+  // being issued, and stalls the cycles of those in which the write side held
+  // a handshake. Without stalls a record waits at most BASE cycles: the rest
+  // of the write under way and one write of every other ring (a pick, the
+  // command and two beats each).
   localparam int WRITE0 = 4;
-  localparam int BASE   = (NUM_RINGS - 1) * (WRITE0 + 1) + WRITE0;
+  localparam int BASE   = (NUM_RINGS - 1) * WRITE0 + WRITE0 - 1;
 
   age_t [NUM_RINGS-1:0] age_q;
   age_t [NUM_RINGS-1:0] stalls_q;
@@ -170,7 +172,7 @@ module fv_ring_cq_progress
       stalls_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        if (!u_dut.ready[r] || (rec_written && rec_ring == RING_W'(unsigned'(r)))) begin
+        if (!u_dut.ready[r] || (u_dut.issue && u_dut.pick == RING_W'(unsigned'(r)))) begin
           age_q[r]    <= '0;
           stalls_q[r] <= '0;
         end else begin
@@ -199,19 +201,23 @@ module fv_ring_cq_progress
   // ---------------------------------------------------------------------------
   // Lemmas for induction
   // ---------------------------------------------------------------------------
-  // Each ring's pointers agree with its count, so a push never clears the
-  // mark of a ready head. The write side trackers follow the writer (states
-  // 0 to 3: W_IDLE, W_CMD, W_DATA, W_WAIT), and the round-robin pointer is
-  // one past a ring being written, which holds a record. A waiting ring
-  // stays ready. Its age plus the most cycles it can still wait is at most
-  // LIMIT - 1: the rest of the write in progress, one write of every ring
-  // ahead of it in round-robin order, and its own write. Counted in phases
-  // (command, two beats, response), the same holds with BASE and the stalls
-  // seen in place of LIMIT - 1.
+  // Each ring's pointers agree with its count and with its writes in flight,
+  // which are of its entries from the head on, and no ring drops responses
+  // or drains, as no write fails and no ring stops. The write side trackers
+  // follow the writer (states 0 to 2: W_IDLE, W_CMD, W_DATA). At LATENCY 1
+  // a response is owed only while the writer is idle or in the command phase
+  // of the next record with the stall spent, so the response queue never
+  // fills. A waiting ring's age plus the most cycles it can still wait is at
+  // most LIMIT - 1: the rest of the write under way and one write of every
+  // ring ahead of it in round-robin order. Counted in phases (pick, command,
+  // two beats), the same holds with BASE and the stalls seen in place of
+  // LIMIT - 1.
   localparam int PHASE = LATENCY + 1;
-  localparam int WRITE = 4 * PHASE;
+  localparam int WRITE = 1 + 3 * PHASE;
 
-  localparam int QW = $clog2(CQ_DEPTH);
+  localparam int QW   = $clog2(CQ_DEPTH);
+  localparam int RECS = 4;
+  localparam int RW   = $clog2(RECS);
 
   logic [NUM_RINGS-1:0] ring_sized;
   logic writer_tracked;
@@ -225,43 +231,47 @@ module fv_ring_cq_progress
     int stall;
     state          = int'(u_dut.wr_state_q);
     stall          = int'(stall_q);
-    writer_tracked = resp_owed_q == (state == 3)
+    writer_tracked = state <= 2
                   && beat_odd_q == (state == 2 && u_dut.beat_q)
                   && stall <= LATENCY
-                  && (state == 0 || (u_dut.rr_q == RING_W'(u_dut.wr_ring_q + 1'b1)
-                                     && u_dut.count_q[u_dut.wr_ring_q] != '0));
+                  && (!resp_owed_q || state == 0 || (state == 1 && stall == LATENCY))
+                  && int'(u_dut.rsp_count_q) == (resp_owed_q ? 1 : 0) + (state != 0 ? 1 : 0)
+                  && u_dut.drop_q == '0 && u_dut.drain_q == '0;
     case (state)
-      1:       cycles_left = (PHASE - stall) + 3 * PHASE;
-      2:       cycles_left = (PHASE - stall) + (u_dut.beat_q ? PHASE : 2 * PHASE);
-      3:       cycles_left = PHASE - stall;
+      1:       cycles_left = (PHASE - stall) + 2 * PHASE;
+      2:       cycles_left = (PHASE - stall) + (u_dut.beat_q ? 0 : PHASE);
       default: cycles_left = 0;
     endcase
     case (state)
-      1:       phases_left = 4;
-      2:       phases_left = u_dut.beat_q ? 2 : 3;
-      3:       phases_left = 1;
+      1:       phases_left = 3;
+      2:       phases_left = u_dut.beat_q ? 1 : 2;
       default: phases_left = 0;
     endcase
     for (int r = 0; r < NUM_RINGS; r++) begin
+      int slots;
+      slots = 0;
+      for (int k = 0; k < RECS; k++) begin
+        if (k < int'(u_dut.rsp_count_q)
+            && u_dut.rsp_ring_q[RW'(u_dut.rsp_rd_q + RW'(unsigned'(k)))] == RING_W'(unsigned'(r))) begin
+          slots++;
+        end
+      end
       ring_sized[r] = u_dut.count_q[r] <= COUNT_W'(unsigned'(CQ_DEPTH))
-                   && QW'(u_dut.tail_q[r] - u_dut.head_q[r]) == QW'(u_dut.count_q[r]);
+                   && QW'(u_dut.tail_q[r] - u_dut.head_q[r]) == QW'(u_dut.count_q[r])
+                   && RW'(u_dut.rsp_wr_q - u_dut.rsp_rd_q) == RW'(u_dut.rsp_count_q)
+                   && int'(u_dut.flight_q[r]) == slots
+                   && COUNT_W'(u_dut.flight_q[r]) <= u_dut.count_q[r]
+                   && (u_dut.flight_q[r] == '0
+                       || u_dut.issue_ptr_q[r] == QW'(u_dut.head_q[r] + QW'(u_dut.flight_q[r])));
     end
     for (int r = 0; r < NUM_RINGS; r++) begin
       int ahead;
       int left;
       ahead = int'(RING_W'(RING_W'(unsigned'(r)) - u_dut.rr_q));
-      if (state != 0 && u_dut.wr_ring_q == RING_W'(unsigned'(r))) begin
-        left = cycles_left - 1;
-      end else begin
-        left = cycles_left + ahead * (WRITE + 1) + WRITE;
-      end
+      left  = cycles_left + ahead * WRITE;
       wait_bounded[r] = (age_q[r] == '0 || u_dut.ready[r])
                      && (!u_dut.ready[r] || int'(age_q[r]) + left <= LIMIT - 1);
-      if (state != 0 && u_dut.wr_ring_q == RING_W'(unsigned'(r))) begin
-        left = phases_left - 1;
-      end else begin
-        left = phases_left + ahead * (WRITE0 + 1) + WRITE0;
-      end
+      left = phases_left + ahead * WRITE0;
       wait_counted[r] = (stalls_q[r] == '0 || u_dut.ready[r])
                      && (!u_dut.ready[r] || int'(age_q[r]) + left <= BASE + int'(stalls_q[r]));
     end

@@ -4,10 +4,11 @@
 
 # progress is a k-induction proof under a bounded environment (rings
 # running, room in every completion ring, no failed write, each write
-# handshake and the response at most one cycle late): a complete record at
-# the head of its ring is written at most 36 cycles after it became ready,
-# and at most 20 cycles plus the stalls seen at any latency up to that. The
-# prog_cover task reaches a wait of 35 cycles, so the bound is tight.
+# handshake and each response at most one cycle late): a ring with a
+# complete record has its write issued at most 28 cycles after it became
+# ready, and at most 15 cycles plus the stalls seen at any latency up to
+# that. The prog_cover task reaches a wait of 27 cycles, so the bound is
+# tight.
 
 [tasks]
 prove
