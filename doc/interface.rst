@@ -377,9 +377,10 @@ PSLVERR), except SQ_TAIL and CQ_HEAD. Enabling a ring does not change its indice
 Completion records of a ring are written only while the ring is enabled. A job of a
 disabled ring still completes, and its record is held in the ring's completion queue
 until the ring is enabled again. Held records are then written in order, at the base
-and size programmed at that time. A record write that started before ENABLE was
-cleared completes at the address it started with, which was computed while the base
-registers were read-only. A new completion ring base therefore never mixes with the
+and size programmed at that time. Record writes that started before ENABLE was cleared
+complete at the addresses they started with, which were computed while the base
+registers were read-only, and the ring writes no further record until their responses
+have returned. A new completion ring base therefore never mixes with the
 old one, whatever the order and timing of the writes to CQ_BASE_LO and CQ_BASE_HI.
 
 3.4 Interrupt
@@ -456,7 +457,9 @@ Word   Bits    Field            Meaning
 =====  ======  ===============  ======================================================
 
 A record is written only after every data write of its job has its response. Records of
-one ring are written in the order in which the ring's jobs were accepted. Each ring holds
+one ring are written in the order in which the ring's jobs were accepted. Up to four
+record writes can be in flight. CQ_TAIL moves past a record only when its write response
+has returned, and in ring order, so the records below CQ_TAIL are always complete. Each ring holds
 up to 16 jobs between acceptance and the write of their record, and fetches no further
 descriptor while 16 are held, so a full or stopped completion ring holds back only its
 own ring.
@@ -477,8 +480,11 @@ complete. An error response on a job's data read or write ends the job as ABORTE
 cause AXI_READ or AXI_WRITE. Every outstanding beat and response is still accepted, and
 the next job then starts. An error response on a completion write keeps that record and
 every later record of the ring in its completion queue, sets CPL_ERROR and stops the
-ring. Software clears CPL_ERROR and DESC_ERROR by writing one to them, which restarts the
-ring. Held records are then written in order, each exactly once.
+ring. Later records of the ring whose writes were already in flight can reach memory
+beyond CQ_TAIL, but the record at CQ_TAIL keeps its old phase, so they are never read
+ahead of it. Software clears CPL_ERROR and DESC_ERROR by writing one to them, which
+restarts the ring. Held records are then written in order at the same indices, and each
+is counted exactly once.
 
 The descriptor whose fetch got the error response is not consumed: SQ_HEAD keeps its
 index, and the descriptor is fetched again when the ring restarts. A fetch that is under

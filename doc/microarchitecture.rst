@@ -520,12 +520,20 @@ block's rst_n, so they rise on the same edge as the synchronized reset. The DMA 
 idle, one cycle late, when no channel has a command and no read, write or W beat is owed
 on AXI, and STATUS.IDLE includes it.
 
-6.4 Completion records
-----------------------
+6.4 Results and completion records
+----------------------------------
 
-``spb_ring_cq`` writes one record at a time, taking the rings with a ready record in
-round robin, and waits for the write response before it starts the next. A record is one
-beat, so a record costs about one write latency of the memory. With 200 cycles of
-latency a record takes 205.6 cycles from AW to B against a job interval of 1,056.5
-cycles of converging test-code jobs (dma_record_latency_offload), so record writes are
-not pipelined.
+``spb_offload_cpl`` takes a result once its stream has ended, writes its output data
+and passes it to a four-entry completion queue, then takes the next result without
+waiting for the write response. Output write responses return in command order and wait
+in a queue of their own. A completion leaves the head of the queue when it needs no
+response or its response is in, so completions reach the rings in acceptance order,
+each after its own data.
+
+``spb_ring_cq`` takes the rings with a ready record in round robin and issues one record
+write every four cycles, with up to four writes in flight. A queue of ring numbers names
+the ring of each response. An entry leaves its ring's queue, and CQ_TAIL moves, with the
+response of its write. After a failed write the responses still owed to that ring are
+dropped, and the ring issues again from its head once they are in. A ring that is stopped
+with writes in flight also waits for them before its next record, so the next record
+takes its index from CQ_TAIL under the size programmed at that time.
