@@ -143,10 +143,11 @@ module spb_ring_cq
   // The records of a ring in flight are the entries from its head on, written
   // at the ring indices from its tail on. Responses return in write order, so
   // a queue of ring numbers names the ring of each response. After a failed
-  // write the later responses of its ring are dropped, and the ring issues
-  // again from its head once they are in. A ring stopped with records in
-  // flight also waits for them, so its next record takes its indices from the
-  // tail under the ring's current size.
+  // write the later responses of its ring are dropped, including that of a
+  // record issued in the cycle of the failure, and the ring issues again from
+  // its head once they are in. A ring stopped with records in flight also
+  // waits for them, so its next record takes its indices from the tail under
+  // the ring's current size.
   localparam int REC_DEPTH = 4;
   localparam int RW = $clog2(REC_DEPTH);
 
@@ -184,7 +185,7 @@ module spb_ring_cq
       next_idx[r]   = flight_q[r] == '0 ? cq_tail_q[r] : issue_idx_q[r];
       next_phase[r] = flight_q[r] == '0 ? phase_q[r] : issue_phase_q[r];
       ready[r] = qcount_t'(flight_q[r]) < count_q[r] && filled_q[r][next_ptr[r]] && !cq_stopped[r]
-              && drop_q[r] == '0 && !drain_q[r] && !(rec_failed && rsp_ring == ring_t'(unsigned'(r)))
+              && drop_q[r] == '0 && !drain_q[r]
               && ((next_idx[r] + idx_t'(1)) & cq_mask[r]) != (cq_head[r] & cq_mask[r]);
     end
   end
@@ -331,7 +332,7 @@ module spb_ring_cq
         if (done_here && drop_q[r] != '0) begin
           drop_q[r] <= drop_q[r] - rcount_t'(1);
         end else if (done_here && rec_err) begin
-          drop_q[r] <= flight_q[r] - rcount_t'(1);
+          drop_q[r] <= flight_q[r] + rcount_t'(issue_here) - rcount_t'(1);
         end
 
         if (cq_stopped[r] && flight_q[r] != '0) begin
