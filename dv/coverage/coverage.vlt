@@ -17,7 +17,7 @@ coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 167          // default: beg
 coverage_off -file "*rtl/spb_offload_queue.sv" -lines 274        // default: begin
 coverage_off -file "*rtl/spb_offload_stream.sv" -lines 318       // default: begin
 coverage_off -file "*rtl/spb_output.sv" -lines 185               // default: begin
-coverage_off -file "*rtl/spb_ring_cq.sv" -lines 253              // default: begin
+coverage_off -file "*rtl/spb_ring_cq.sv" -lines 254              // default: begin
 coverage_off -file "*rtl/spb_router_enc.sv" -lines 342           // default: begin
 
 // Default arm of a case over every encoding of its state, never taken
