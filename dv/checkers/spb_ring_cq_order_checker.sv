@@ -155,10 +155,11 @@ module spb_ring_cq_order_checker
   // ---------------------------------------------------------------------------
   // A record ready to go is issued within BASE cycles plus the cycles in which
   // the write side held the command or a beat, or had every response slot in
-  // use: one write of every other ring, and its pick. A failed write in the
-  // wait voids the count, as the record may go round again.
+  // use: the rest of the write under way, then one write of every other ring
+  // with its pick. A failed write in the wait voids the count, as the record
+  // may go round again.
   localparam int WRITE_CYCLES = 4;
-  localparam int BASE = (NUM_RINGS - 1) * WRITE_CYCLES + 1;
+  localparam int BASE = (NUM_RINGS - 1) * WRITE_CYCLES + WRITE_CYCLES - 1;
 
   int unsigned          wait_q   [NUM_RINGS];
   int unsigned          stalls_q [NUM_RINGS];
