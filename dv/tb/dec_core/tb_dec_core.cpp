@@ -886,8 +886,13 @@ int run_test(VerilatedContext* ctx, const std::string& test, uint32_t seed) {
               (unsigned long long)cycles, b.converged(), b.failed_frames());
   if (!directed_check(test, b)) return 1;
   if (test == "sched_throughput") {
-    const double avg = average_interval(b.result_cycles(), 2);
-    std::printf("%s: %.1f cycles per codeword after the first two frames (target 3600)\n", test.c_str(), avg);
+    // The two slots finish their frames in pairs about 600 cycles apart, so the
+    // average starts where it spans whole pairs and not a pair and a half.
+    const size_t results = b.result_cycles().size();
+    const size_t skip = results > 3 ? 2 + (results - 3) % 2 : 2;
+    const double avg = average_interval(b.result_cycles(), skip);
+    std::printf("%s: %.1f cycles per codeword over results %zu to %zu (target 3600)\n", test.c_str(), avg, skip,
+                results - 1);
     if (avg > 3600.0) {
       std::printf("FAIL %s: %.1f cycles per codeword exceeds 3600\n", test.c_str(), avg);
       return 1;
