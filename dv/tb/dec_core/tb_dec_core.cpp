@@ -893,6 +893,28 @@ int run_test(VerilatedContext* ctx, const std::string& test, uint32_t seed) {
     const double avg = average_interval(b.result_cycles(), skip);
     std::printf("%s: %.1f cycles per codeword over results %zu to %zu (target 3600)\n", test.c_str(), avg, skip,
                 results - 1);
+
+    // Frame timeline at the check node array
+    const std::vector<uint64_t>& out = b.result_cycles();
+    double span = 0, turn = 0, tail = 0;
+    int counted = 0;
+    for (size_t i = 2; i + 2 < out.size(); ++i) {
+      const uint64_t first = probe_get(g_probe.first_edge, int(i));
+      const uint64_t last = probe_get(g_probe.last_edge, int(i));
+      const uint64_t next = probe_get(g_probe.first_edge, int(i + 2));
+      if (first == kNever || last == kNever || next == kNever) {
+        std::printf("FAIL %s: no edges seen for job %zu or %zu\n", test.c_str(), i, i + 2);
+        return 1;
+      }
+      span += double(last - first);
+      turn += double(next - last);
+      tail += double(out[i] - last);
+      counted++;
+    }
+    if (counted > 0)
+      std::printf("%s: per frame %.1f cycles from first to last edge, %.1f from its last edge to the first edge of the "
+                  "frame two jobs on, %.1f from its last edge to its result\n",
+                  test.c_str(), span / counted, turn / counted, tail / counted);
     if (avg > 3600.0) {
       std::printf("FAIL %s: %.1f cycles per codeword exceeds 3600\n", test.c_str(), avg);
       return 1;
