@@ -173,6 +173,7 @@ std::vector<Done> run_jobs(Env& env, const std::vector<spb::Job>& jobs) {
 // retransmission, which reads its process's buffer and writes it back.
 void throughput(Bench& bench, const spb::Profile& prof, bool bounded, int latency = kMemoryLatency,
                 bool combine = false) {
+  CnArrayProbe probe;
   Env env(bench);
   start(env, latency);
   load_slot(env, 0, prof);
@@ -191,6 +192,9 @@ void throughput(Bench& bench, const spb::Profile& prof, bool bounded, int latenc
   }
 
   const std::vector<Done> done = run_jobs(env, jobs);
+  const std::vector<CnArrayJob>& seen = probe.jobs();
+  if (seen.size() != done.size())
+    fail("the check node array monitor saw %zu jobs start, %zu completed", seen.size(), done.size());
   for (size_t i = 0; i < done.size(); ++i)
     if (done[i].status != spb::ST_FAILED || done[i].iters != prof.iter_limit)
       fail("frame %zu: the model gives %s after %d iterations, a full run of %d expected", i,
@@ -204,6 +208,20 @@ void throughput(Bench& bench, const spb::Profile& prof, bool bounded, int latenc
            combine ? strf(", %d retransmissions combining", frames - processes).c_str() : "",
            bounded ? "target 3600" : "no bound");
   std::printf("%s\n", figure.c_str());
+
+  // Frame timeline at the check node array
+  const uint64_t offset = bench.cycle() - probe.cycles();
+  double span = 0, turn = 0, tail = 0;
+  for (size_t i = 2; i + 2 < done.size(); ++i) {
+    span += double(seen[i].last_edge - seen[i].first_edge);
+    turn += double(seen[i + 2].first_edge - seen[i].last_edge);
+    tail += double(done[i].cycle - (seen[i].last_edge + offset));
+  }
+  const double counted = double(done.size() - 4);
+  if (counted > 0)
+    std::printf("%s: per frame %.1f cycles from first to last edge, %.1f from its last edge to the first edge of the "
+                "frame two jobs on, %.1f from its last edge to its completion\n",
+                prof.name.c_str(), span / counted, turn / counted, tail / counted);
   if (bounded && average > kCyclesPerCodeword) fail("%s exceeds the target", figure.c_str());
   bench.set_summary(figure);
 }
