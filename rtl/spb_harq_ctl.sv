@@ -2,10 +2,10 @@
 // spb_harq_ctl.sv : HARQ process holders, identity and validity
 // =============================================================================
 
-// One HARQ stream runs at a time in each build and holds its process from
-// the grant to the release, so a request always finds its process free and
-// is granted at once, as the bound checker asserts. The identity of a
-// process is checked in the grant cycle and updated at the release. A commit
+// A HARQ stream holds its process from the grant to the release. Streams of
+// different processes can overlap, and a request for a held process waits,
+// so a job reads only what the job before it on that process wrote back.
+// Identity is checked in the grant cycle and updated at the release. A commit
 // clears every buffer tagged with the slot and the new generation, because
 // such a tag was written 256 commits earlier under another copy. The same
 // commit marks every held process whose hold tag it names, because the
@@ -56,7 +56,7 @@ module spb_harq_ctl
   logic [NUM_HARQ-1:0] hold_stale;
 
   assign match      = valid_q[lock_proc] && slot_q[lock_proc] == lock_slot && gen_q[lock_proc] == lock_gen;
-  assign lock_grant = lock_req;
+  assign lock_grant = lock_req && !held_q[lock_proc];
   assign lock_erase = !lock_new_data && !match;
 
   // Tags as they stand after this cycle's release

@@ -3,7 +3,7 @@
 // =============================================================================
 
 // Results leave the core in acceptance order. A result waits until its stream
-// has ended, then its output data is written and it waits in the completion
+// outcome is in, then its output data is written and it waits in the completion
 // queue for its write response while later results go ahead with their own
 // writes. Completions leave that queue in order, each after its own response,
 // so every write of a job has its response before the completion goes to the
@@ -36,7 +36,7 @@ module spb_offload_cpl
   input  logic        [  AXIS_DW-1:0] core_out_data,
   input  logic                        core_out_last,
 
-  // Stream outcomes in order, and the stream still running
+  // Stream outcomes in order, and the oldest outcome still owed
   input  logic                   track_valid,
   input  logic       [SEQ_W-1:0] track_seq,
   input  spb_cause_e             track_cause,

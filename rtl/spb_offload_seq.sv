@@ -6,7 +6,8 @@
 // decode job locks its HARQ process, enters the core, and then streams its
 // LLRs and its old buffer through rate recovery while the combined buffer is
 // written back; an encode job streams its information bytes. One stream runs
-// at a time, and it ends when the write-back has its last response.
+// at a time, and the next can start while the write-back response of the one
+// before is awaited, unless both name one HARQ process.
 module spb_offload_seq
   import spb_pkg::*;
 #(
@@ -157,6 +158,10 @@ module spb_offload_seq
   logic                           mark_valid;
   logic                           abort_failed;
   logic                           stream_enc;
+  logic                           run_active;
+  logic              [SEQ_W-1:0]  run_seq;
+  logic                           pend_valid;
+  logic              [SEQ_W-1:0]  pend_seq;
   logic                           aborted;
   logic                           read_err_now;
   logic                           enc_ready;
@@ -188,7 +193,7 @@ module spb_offload_seq
     .core_job_hdr    (core_job_hdr),
     .core_job_derived(core_job_derived),
     .core_llr_ready  (core_llr_ready),
-    .stream_busy     (stream_active),
+    .stream_busy     (run_active),
     .track_room      (track_room),
     .stream_start    (stream_start),
     .head_job        (head_job),
@@ -228,13 +233,15 @@ module spb_offload_seq
     .head_harq_addr      (head_harq_addr),
     .head_code           (head_code),
     .head_erase          (head_erase),
-    .stream_active       (stream_active),
+    .stream_active       (run_active),
     .stream_enc          (stream_enc),
-    .stream_seq          (stream_seq),
+    .stream_seq          (run_seq),
     .aborted             (aborted),
     .enc_ready           (enc_ready),
     .enc_end             (enc_end),
     .read_err_now        (read_err_now),
+    .abort_valid         (abort_valid),
+    .abort_seq           (abort_seq),
     .wb_begin            (wb_begin),
     .wb_proc             (wb_proc),
     .rel_valid           (rel_valid),
@@ -290,6 +297,8 @@ module spb_offload_seq
     .rr_done_ready       (rr_done_ready),
     .rr_done_length_error(rr_done_length_error),
     .track_room          (track_room),
+    .pend_valid          (pend_valid),
+    .pend_seq            (pend_seq),
     .track_valid         (track_valid),
     .track_seq           (track_seq),
     .track_cause         (track_cause),
@@ -298,6 +307,10 @@ module spb_offload_seq
     .data_error_write    (data_error_write),
     .data_error_ring     (data_error_ring)
   );
+
+  // The oldest outcome still owed, which the result path waits for
+  assign stream_active = pend_valid || run_active;
+  assign stream_seq    = pend_valid ? pend_seq : run_seq;
 
   // ---------------------------------------------------------------------------
   // Abort routing and the LLR port
@@ -315,9 +328,9 @@ module spb_offload_seq
     .lone            (lone),
     .lone_cause      (lone_cause),
     .stream_start    (stream_start),
-    .stream_active   (stream_active),
+    .stream_active   (run_active),
     .stream_enc      (stream_enc),
-    .stream_seq      (stream_seq),
+    .stream_seq      (run_seq),
     .read_err_now    (read_err_now),
     .aborted         (aborted),
     .abort_valid     (abort_valid),

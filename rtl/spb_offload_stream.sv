@@ -5,7 +5,8 @@
 // A decode stream reads its LLRs and, unless the buffer is new or erased, its
 // old HARQ buffer, passes both through rate recovery and writes the combined
 // buffer back. An encode stream reads its information bytes. One stream runs
-// at a time, and it ends when the write-back has its last response.
+// at a time, and it ends when its write-back data is sent. Its outcome and the
+// release of its process wait in order for the write-back response.
 module spb_offload_stream
   import spb_pkg::*;
 #(
@@ -34,6 +35,8 @@ module spb_offload_stream
   input  logic             enc_ready,
   input  logic             enc_end,
   output logic             read_err_now,
+  input  logic             abort_valid,
+  input  logic [SEQ_W-1:0] abort_seq,
 
   // HARQ write-back and release
   output logic              wb_begin,
@@ -101,6 +104,8 @@ module spb_offload_stream
 
   // Stream outcomes for the result path
   output logic                   track_room,
+  output logic                   pend_valid,
+  output logic       [SEQ_W-1:0] pend_seq,
   output logic                   track_valid,
   output logic       [SEQ_W-1:0] track_seq,
   output spb_cause_e             track_cause,
@@ -124,7 +129,6 @@ module spb_offload_stream
     W_NONE,
     W_CMD,
     W_DATA,
-    W_WAIT,
     W_DROP,
     W_END
   } wb_state_e;
@@ -157,7 +161,7 @@ module spb_offload_stream
   logic              read_err_q;
   logic              length_err_q;
   wb_state_e         wb_state_q;
-  logic              wb_err_q;
+  logic              wb_used_q;
   logic              finish;
   logic              abort_any;
   logic              encode;
@@ -279,10 +283,10 @@ module spb_offload_stream
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_state_q <= W_NONE;
-      wb_err_q   <= 1'b0;
+      wb_used_q  <= 1'b0;
     end else if (stream_start) begin
       wb_state_q <= W_NONE;
-      wb_err_q   <= 1'b0;
+      wb_used_q  <= 1'b0;
     end else begin
       case (wb_state_q)
         W_NONE: begin
@@ -295,17 +299,12 @@ module spb_offload_stream
         W_CMD: begin
           if (wb_cmd_ready) begin
             wb_state_q <= W_DATA;
+            wb_used_q  <= 1'b1;
           end
         end
         W_DATA: begin
           if (rr_wb_fire && rr_wb_last) begin
-            wb_state_q <= W_WAIT;
-          end
-        end
-        W_WAIT: begin
-          if (wb_done) begin
             wb_state_q <= W_END;
-            wb_err_q   <= wb_err;
           end
         end
         W_DROP: begin
@@ -339,6 +338,96 @@ module spb_offload_stream
   end
 
   // ---------------------------------------------------------------------------
+  // Write-backs awaiting their response
+  // ---------------------------------------------------------------------------
+  // Outcomes leave in stream order. The write channel returns its responses in
+  // command order, so each one is queued until the oldest stream that wrote
+  // back reaches the head. The queues share the room of the outcome queue.
+  typedef struct packed {
+    logic [SEQ_W-1:0]  seq;
+    logic [RING_W-1:0] ring;
+    logic [HARQ_W-1:0] proc;
+    logic              decode;
+    logic              wrote;
+    logic              ok;
+    logic              read_err;
+  } pend_t;
+
+  pend_t [TRACK_DEPTH-1:0] pend_q;
+  tptr_t                   p_rd_q;
+  tptr_t                   p_wr_q;
+  tcount_t                 p_count_q;
+  pend_t                   pend_in;
+  pend_t                   pend_head;
+  logic [TRACK_DEPTH-1:0]  rsp_err_q;
+  tptr_t                   r_rd_q;
+  tptr_t                   r_wr_q;
+  tcount_t                 r_count_q;
+  logic                    pend_pop;
+  logic                    pend_wb_err;
+
+  always_comb begin
+    pend_in          = '0;
+    pend_in.seq      = st_seq_q;
+    pend_in.ring     = st_ring_q;
+    pend_in.proc     = st_proc_q;
+    pend_in.decode   = !st_enc_q;
+    pend_in.wrote    = wb_used_q;
+    pend_in.ok       = !abort_any && !read_err_q && !length_err_q
+                    && !(abort_valid && abort_seq == st_seq_q);
+    pend_in.read_err = read_err_q;
+  end
+
+  assign pend_head   = pend_q[p_rd_q];
+  assign pend_valid  = p_count_q != '0;
+  assign pend_seq    = pend_head.seq;
+  assign pend_wb_err = pend_head.wrote && rsp_err_q[r_rd_q];
+
+  // A read error of the running stream takes the data error port first
+  assign pend_pop = p_count_q != '0 && (!pend_head.wrote || r_count_q != '0) && !read_err_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_rd_q    <= '0;
+      p_wr_q    <= '0;
+      p_count_q <= '0;
+      r_rd_q    <= '0;
+      r_wr_q    <= '0;
+      r_count_q <= '0;
+    end else begin
+      if (finish) begin
+        p_wr_q <= p_wr_q + tptr_t'(1);
+      end
+      if (pend_pop) begin
+        p_rd_q <= p_rd_q + tptr_t'(1);
+      end
+      p_count_q <= p_count_q + tcount_t'(finish) - tcount_t'(pend_pop);
+      if (wb_done) begin
+        r_wr_q <= r_wr_q + tptr_t'(1);
+      end
+      if (pend_pop && pend_head.wrote) begin
+        r_rd_q <= r_rd_q + tptr_t'(1);
+      end
+      r_count_q <= r_count_q + tcount_t'(wb_done) - tcount_t'(pend_pop && pend_head.wrote);
+    end
+  end
+
+  // An abort of a job whose write-back is awaited still leaves its buffer invalid
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      pend_q[p_wr_q] <= pend_in;
+    end
+    for (int i = 0; i < TRACK_DEPTH; i++) begin
+      if (abort_valid && pend_q[i].seq == abort_seq && !(finish && p_wr_q == tptr_t'(unsigned'(i)))) begin
+        pend_q[i].ok <= 1'b0;
+      end
+    end
+    if (wb_done) begin
+      rsp_err_q[r_wr_q] <= wb_err;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stream outcomes
   // ---------------------------------------------------------------------------
   logic [TRACK_DEPTH-1:0][SEQ_W-1:0] track_seq_q;
@@ -347,16 +436,16 @@ module spb_offload_stream
   tptr_t                             t_wr_q;
   tcount_t                           t_count_q;
 
-  assign track_room  = t_count_q != tcount_t'(TRACK_DEPTH);
+  assign track_room  = t_count_q + p_count_q < tcount_t'(TRACK_DEPTH);
   assign track_valid = t_count_q != '0;
   assign track_seq   = track_seq_q[t_rd_q];
   assign track_cause = track_cause_q[t_rd_q];
 
   always_comb begin
     err_cause = CAUSE_NONE;
-    if (read_err_q) begin
+    if (pend_head.read_err) begin
       err_cause = CAUSE_AXI_READ;
-    end else if (wb_err_q) begin
+    end else if (pend_wb_err) begin
       err_cause = CAUSE_AXI_WRITE;
     end
   end
@@ -367,27 +456,27 @@ module spb_offload_stream
       t_wr_q    <= '0;
       t_count_q <= '0;
     end else begin
-      if (finish) begin
+      if (pend_pop) begin
         t_wr_q <= t_wr_q + tptr_t'(1);
       end
       if (track_pop) begin
         t_rd_q <= t_rd_q + tptr_t'(1);
       end
-      t_count_q <= t_count_q + tcount_t'(finish) - tcount_t'(track_pop);
+      t_count_q <= t_count_q + tcount_t'(pend_pop) - tcount_t'(track_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (finish) begin
-      track_seq_q[t_wr_q]   <= st_seq_q;
+    if (pend_pop) begin
+      track_seq_q[t_wr_q]   <= pend_head.seq;
       track_cause_q[t_wr_q] <= err_cause;
     end
   end
 
-  // HARQ release once the stream and its write-back are over
-  assign rel_valid = finish && !st_enc_q;
-  assign rel_proc  = st_proc_q;
-  assign rel_ok    = !abort_any && !wb_err_q && !read_err_q && !length_err_q;
+  // HARQ release once the write-back has its response
+  assign rel_valid = pend_pop && pend_head.decode;
+  assign rel_proc  = pend_head.proc;
+  assign rel_ok    = pend_head.ok && !pend_wb_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,8 +491,8 @@ module spb_offload_stream
   // ---------------------------------------------------------------------------
   // Data errors
   // ---------------------------------------------------------------------------
-  assign data_error       = read_err_now || (wb_state_q == W_WAIT && wb_done && wb_err);
+  assign data_error       = read_err_now || (pend_pop && pend_wb_err);
   assign data_error_write = !read_err_now;
-  assign data_error_ring  = st_ring_q;
+  assign data_error_ring  = read_err_now ? st_ring_q : pend_head.ring;
 
 endmodule

@@ -64,9 +64,9 @@ module spb_harq_ctl_checker
   a_stale_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) |stale |=> (valid_q & $past(stale)) == '0);
 
-  // One stream at a time, so at most one holder
-  a_one_holder :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(locked));
+  // Streams of two processes overlap
+  c_two_holders :
+  cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(locked));
 
   // Write-back begun per process, from the ports
   logic [NUM_HARQ-1:0] wb_begun_q;
