@@ -585,12 +585,17 @@ commit that names the job's slot and generation then leaves the buffer invalid a
 release. The same rules apply to the Offload HARQ buffers in system memory, whose
 identity and validity the block keeps for each process.
 
-One HARQ stream runs at a time in each build. A job holds its process from its first
-access to the buffer until the combined buffer has been written back and read by the
-symbol former, or has been invalidated, and the next stream starts only after that.
-A job checks identity and validity when its stream starts, so a job on the same process
-as the stream before it combines with that stream's result. Jobs of the two builds pass
-through the core in acceptance order.
+A job holds its process from its first access to the buffer until the combined buffer
+has been written back and read by the symbol former, or has been invalidated. In Inline
+one HARQ stream runs at a time. In Offload the next stream can start as soon as the
+write-back data of the stream before it has been sent, while its write response is still
+owed, provided that the two jobs name different processes. The buffers of different
+processes must therefore not overlap in system memory. A job whose process is still
+held waits at the head of the job queue until the release, and the jobs behind it wait
+too. A job checks identity and validity when it takes its process, so a job on the same
+process as an earlier job combines with that job's result. Jobs of the two builds pass
+through the core in acceptance order, and in Offload the releases and the completion
+records also keep that order.
 
 5.4 Abort
 ---------
@@ -701,6 +706,9 @@ Two jobs on one HARQ process                 The later job's stream starts after
                                              its result, or with an erased buffer if the
                                              earlier job was aborted after its write-back
                                              had begun
+Two Offload jobs on different HARQ           The later job's stream can start while the
+processes                                    earlier job's write response is owed, and
+                                             the earlier job still completes first
 IRQ cause event and W1C clear of it          The cause stays set
 SQ_TAIL write and descriptor fetch           The fetch uses the value before the write
 CQ_HEAD write and record write               The record write uses the value before

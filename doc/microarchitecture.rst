@@ -707,7 +707,7 @@ CTRL.ENABLE is cleared keeps it at 0.
 6.4 Results and completion records
 ----------------------------------
 
-``spb_offload_cpl`` takes a result once its stream has ended, writes its output data
+``spb_offload_cpl`` takes a result once its stream outcome is in, writes its output data
 and passes it to a four-entry completion queue, then takes the next result without
 waiting for the write response. Output write responses return in command order and wait
 in a queue of their own. A completion leaves the head of the queue when it needs no
@@ -721,3 +721,21 @@ response of its write. After a failed write the responses still owed to that rin
 dropped, and the ring issues again from its head once they are in. A ring that is stopped
 with writes in flight also waits for them before its next record, so the next record
 takes its index from CQ_TAIL under the size programmed at that time.
+
+6.5 HARQ streams
+----------------
+
+``spb_offload_stream`` runs one stream at a time and ends it once rate recovery is done
+and the last write-back beat has been sent. The stream's outcome then waits in a queue
+of pending write-backs, whose depth is that of the outcome queue, and the two queues
+share its room. Write-back responses return in command order and wait in a queue of
+their own. The head of the pending queue leaves when it wrote nothing or its response
+is in. It then releases its HARQ process and passes its outcome to the result path, so
+releases and outcomes keep stream order. A software abort of a job that is waiting for
+its response still leaves its buffer invalid at the release.
+
+``spb_harq_ctl`` grants a process only while it is not held, so the next job on the
+same process waits in the lock state of ``spb_offload_queue`` until the release and
+then reads what the earlier job wrote back. A stream on another process starts as soon
+as the stream before it has ended, and its old-buffer read can overlap the earlier
+write-back response.
