@@ -417,7 +417,7 @@ int main(int argc, char** argv) {
   bool cpl_error_cleared = false;
   int cpl_error_records_before = 0;
   int others_done_while_stuck = 0;
-  int last_stream_job = -1;
+  std::vector<int> last_on_proc(16, -1);
   int late_job = -1;
   int harq_read_errors = 0;
   int harq_read_armed = 0;
@@ -429,12 +429,16 @@ int main(int argc, char** argv) {
   const int total = int(jobs.size());
   bool enabled = false;
 
-  // Write-back responses belong to the last stream. Completion records reach
-  // memory with an OKAY response.
+  // A write-back belongs to the last stream on its process, since streams of
+  // different processes overlap. Completion records reach memory with an OKAY
+  // response.
   mem.on_write = [&](uint64_t addr, int beats, bool err) {
-    if (addr >= kHarqRegion && addr < kHarqRegion + 16 * 0x2000 && last_stream_job >= 0) {
-      jobs[size_t(last_stream_job)].harq_written = true;
-      jobs[size_t(last_stream_job)].harq_written_at = bench.cycle();
+    if (addr >= kHarqRegion && addr < kHarqRegion + 16 * 0x2000) {
+      const int owner = last_on_proc[size_t((addr - kHarqRegion) / 0x2000)];
+      if (owner >= 0) {
+        jobs[size_t(owner)].harq_written = true;
+        jobs[size_t(owner)].harq_written_at = bench.cycle();
+      }
     }
     if (addr < kCqRegion || addr >= kCqRegion + 0x40000) return;
     const int r = int((addr - kCqRegion) >> 16);
@@ -767,9 +771,10 @@ int main(int argc, char** argv) {
       j.in_core = true;
       j.stream = j.rec.copy_ok;
       if (j.rec.copy_ok && j.kind != LENGTH) {
-        // The previous stream has ended: its write-back is in memory
-        if (last_stream_job >= 0) {
-          const Job& pj = jobs[size_t(last_stream_job)];
+        // The previous stream on this process has released it, so its write-back is in memory
+        const int previous = j.op == spb::OP_DECODE ? last_on_proc[size_t(j.harq)] : -1;
+        if (previous >= 0) {
+          const Job& pj = jobs[size_t(previous)];
           // An old-buffer read error invalidates the buffer only once the write-back has begun
           if (pj.kind == RD_OLD && pj.stream_aborted && pj.harq_written) procs[pj.harq].valid = false;
           // An abort after the last LLR beat but before the write-back has its response still
@@ -788,8 +793,8 @@ int main(int argc, char** argv) {
             }
           }
         }
-        last_stream_job = j.index;
         if (j.op == spb::OP_DECODE) {
+          last_on_proc[size_t(j.harq)] = j.index;
           combine(j);
           if (j.kind == ABORT_MID && j.combined.size() < 128) j.kind = NORMAL;
           if (j.kind == WR_HARQ) mem.rules.push_back({true, j.harq_addr, j.harq_addr + 0x2000, 1});
