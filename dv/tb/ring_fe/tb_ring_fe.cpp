@@ -1001,6 +1001,18 @@ int main(int argc, char** argv) {
     }
   }
   if (completion_events != records) tb::fail(test_name, "COMPLETION events differ from records written");
+  // Buffer of the last job on each process
+  for (const int last : last_on_proc) {
+    if (last < 0) continue;
+    const Job& pj = jobs[size_t(last)];
+    if (pj.stream_aborted || pj.kind == WR_HARQ || pj.seen == 0) continue;
+    const size_t n = pj.combined.size();
+    for (size_t i = 0; i < ((n + 15) & ~size_t(15)); ++i) {
+      const uint8_t want = i < n ? uint8_t(pj.combined[i]) : 0;
+      if (mem.peek(pj.harq_addr + i) != want)
+        tb::fail(test_name, "HARQ buffer byte " + std::to_string(i) + " at the end, job " + std::to_string(pj.index));
+    }
+  }
   // Two data errors of one cycle raise one event
   if (data_errors > expected_data_errors || (expected_data_errors > 0) != (data_errors > 0))
     tb::fail(test_name, "DATA_ERROR events " + std::to_string(data_errors) + ", expected up to " +
