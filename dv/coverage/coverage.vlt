@@ -15,7 +15,7 @@ coverage_off -file "*rtl/spb_inline_seq.sv" -lines 259           // default: beg
 coverage_off -file "*rtl/spb_layer_sched.sv" -lines 452          // default: begin
 coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 167          // default: begin
 coverage_off -file "*rtl/spb_offload_queue.sv" -lines 274        // default: begin
-coverage_off -file "*rtl/spb_offload_stream.sv" -lines 318       // default: begin
+coverage_off -file "*rtl/spb_offload_stream.sv" -lines 317       // default: begin
 coverage_off -file "*rtl/spb_output.sv" -lines 185               // default: begin
 coverage_off -file "*rtl/spb_ring_cq.sv" -lines 254              // default: begin
 coverage_off -file "*rtl/spb_router_enc.sv" -lines 342           // default: begin
