@@ -297,8 +297,7 @@ The four targets of the statement of work are given below with their limits.
        throughput_testcode_lat500_offload (500-cycle memory),
        throughput_testcode_harq_offload (200-cycle memory, with 14 of the 22 jobs
        retransmissions that combine with their HARQ buffers)
-     - 3,307.0, 3,306.8, 3,332.8 and 3,338.4 cycles (the last two on the RTL before the
-       staging change)
+     - 3,308.4, 3,306.8, 3,306.4 and 3,308.4 cycles
      - passes
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles
