@@ -114,7 +114,7 @@ The findings and their status are listed below.
    * - R19
      - Output writes and HARQ streams run one request at a time in the Offload sequencer and result path.
      - medium
-     - Output writes no longer wait for their responses, up to four completion records are in flight (in order per ring, each after its own data's responses), and HARQ streams of different processes overlap, while a job on a held process waits for its release. The decoder core sets the pace, so the test-code figures at the Offload top hardly moved (3,308.4 cycles per codeword with a 200-cycle memory latency, target 3,600).
+     - Output writes no longer wait for their responses, up to four completion records are in flight (in order per ring, each after its own data's responses), and HARQ streams of different processes overlap, while a job on a held process waits for its release. The decoder core sets the pace, so the test-code figures at the Offload top hardly moved (3,308.5 cycles per codeword with a 200-cycle memory latency, target 3,600).
      - throughput_testcode_offload, throughput_testcode_lat500_offload, throughput_testcode_harq_offload; offload_slow_memory in make measure.
    * - R20
      - Eight frames are in the core behind a slow GF(256) frame, one decoding beside it and the others finished and waiting for their outputs. The next job finds no free frame identifier, so one slot stays empty while the slow frame issues alone. A reused identifier could also take a slot on the mapped mark of its previous frame.

@@ -126,7 +126,7 @@ test compares each result with the model bit for bit (Section 3).
      - listed miss. abort_wb_data_offload fails: the job completes CONVERGED
    * - About 100 Mbit/s of decoded information at 10 iterations
      - Section 5 below
-     - Follows from throughput_testcode (768 information bits per 3,307.0 cycles, 111.5
+     - Follows from throughput_testcode (768 information bits per 3,308.5 cycles, 111.4
        Mbit/s at 480 MHz)
      - partly. The tops meet 480 MHz in synthesis before placement only (Section 7)
 
@@ -297,7 +297,7 @@ The four targets of the statement of work are given below with their limits.
        throughput_testcode_lat500_offload (500-cycle memory),
        throughput_testcode_harq_offload (200-cycle memory, with 14 of the 22 jobs
        retransmissions that combine with their HARQ buffers)
-     - 3,308.4, 3,306.8, 3,306.4 and 3,308.4 cycles
+     - 3,308.5, 3,306.8, 3,306.4 and 3,308.4 cycles
      - passes
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles

@@ -12,18 +12,18 @@
 coverage_off -file "*rtl/spb_edge_fetch.sv" -lines 139           // default: begin
 coverage_off -file "*rtl/spb_encoder.sv" -lines 161              // default:   state_q <= ENC_IDLE;
 coverage_off -file "*rtl/spb_inline_seq.sv" -lines 259           // default: begin
-coverage_off -file "*rtl/spb_layer_sched.sv" -lines 452          // default: begin
+coverage_off -file "*rtl/spb_layer_sched.sv" -lines 464          // default: begin
 coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 167          // default: begin
 coverage_off -file "*rtl/spb_offload_queue.sv" -lines 274        // default: begin
 coverage_off -file "*rtl/spb_offload_stream.sv" -lines 317       // default: begin
 coverage_off -file "*rtl/spb_output.sv" -lines 185               // default: begin
-coverage_off -file "*rtl/spb_ring_cq.sv" -lines 254              // default: begin
+coverage_off -file "*rtl/spb_ring_cq.sv" -lines 261              // default: begin
 coverage_off -file "*rtl/spb_router_enc.sv" -lines 342           // default: begin
 
 // Default arm of a case over every encoding of its state, never taken
-coverage_off -file "*rtl/spb_job_router.sv" -lines 305           // default: begin
+coverage_off -file "*rtl/spb_job_router.sv" -lines 382           // default: begin
 coverage_off -file "*rtl/spb_profile_mgr.sv" -lines 209          // default:    edge_state_q <= ED_IDLE;
-coverage_off -file "*rtl/spb_ring_fe.sv" -lines 351              // default: begin
+coverage_off -file "*rtl/spb_ring_fe.sv" -lines 352              // default: begin
 
 // Default arm of a case over every encoding of the access target, never taken
 coverage_off -file "*rtl/spb_regs.sv" -lines 329                 // default: begin

@@ -17,6 +17,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TESTLIST = Path("dv/tests/testlist.txt")
+MEASURELIST = Path("dv/tests/measurelist.txt")
 KNOWN_FAILURES = Path("dv/tests/known_failures.txt")
 TEST_SECONDS = Path("dv/tests/test_seconds.txt")
 BUILD_DIR = Path(os.environ.get("SPB_BUILD_DIR", "build"))
@@ -285,8 +286,9 @@ def main():
         write_seconds(TEST_SECONDS, seconds)
 
     if not options.filter and options.testlist == TESTLIST:
-        for name in sorted(set(known) - {test["name"] for test in tests}):
-            print(f"FAIL {name} is listed as a known failure but is not in the test list")
+        listed = {test["name"] for test in tests} | {test["name"] for test in parse_testlist(MEASURELIST)[0]}
+        for name in sorted(set(known) - listed):
+            print(f"FAIL {name} is listed as a known failure but is in no test list")
             counts["FAIL"] += 1
     LOG_DIR.mkdir(parents=True, exist_ok=True)
     # make coverage and the mutant run read the results of the main list only

@@ -17,8 +17,10 @@ Both builds have an APB4 register port, one interrupt and one clock.
 This tree is the candidate for release 1.0. Every feature of the requirements is built
 and runs in `make test`, no test shows data corruption or a hang, and every target is
 met or listed with its best figure under Known Issues. It is not yet release 1.0,
-because `make pnr` has laid out only some of the units (see Implementation), and a
-release passes make pnr.
+because `make pnr` has laid out only some of the units (see Implementation), the
+code-change target is missed at the tops under the count of every idle cycle with a slot
+empty, and abort_wb_data_offload shows an abort that is ignored while the output writes
+of a job wait for their responses (both under Known Issues).
 
 ```
              APB4                       AXI4 (Offload)  or  AXI4-Stream in/out (Inline)
@@ -171,7 +173,7 @@ touch keeps a shorter check in make test, named in the last column.
 | Test | Reason for the move | Check kept in make test |
 | --- | --- | --- |
 | throughput_random_offload, throughput_random_inline | Figure without a target (random-structure code, about 1,250 s each) | throughput_testcode_offload, throughput_testcode_inline |
-| code_switch_random_inline | The waits beside a frame issuing alone have no target (500 to 1,200 s) | code_switch_random_offload, code_switch_behind_gf256_inline; dec_core_code_switch and dec_core_code_switch_long for both orders of GF(64) and GF(256) |
+| code_switch_random_inline | Repeats the random code-change sequence of code_switch_random_offload at the Inline top at length (500 to 1,200 s); it fails the 64-cycle limit as a listed known failure | code_switch_random_offload, code_switch_behind_gf256_inline; dec_core_code_switch and dec_core_code_switch_long for both orders of GF(64) and GF(256) |
 | code_switch_fragment_inline | Repeats the split free pages case of the decoder core at the Inline top (about 500 s) | dec_core_fragment |
 | offload_slow_memory | Repeats the test-code throughput target over 32 jobs at a 200-cycle memory latency (about 220 to 500 s) | throughput_testcode_offload (20 frames at the same latency) |
 
@@ -220,10 +222,13 @@ named.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,307.0 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,308.5 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 500-cycle memory (target 3,600) | 3,306.4 cycles per codeword over 20 frames | make test (throughput_testcode_lat500_offload) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory, 14 of 22 jobs retransmissions that combine with their HARQ buffers (target 3,600) | 3,308.4 cycles per codeword over 20 frames | make test (throughput_testcode_harq_offload) |
 | Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,306.8 cycles per codeword | make test (throughput_testcode_inline) |
 | Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword, on the RTL before the staging change | make measure (throughput_random_offload, throughput_random_inline) |
-| Throughput, test code, decoder core alone | 3,008.3 cycles per codeword | make test (dec_core_throughput) |
+| Throughput, test code, decoder core alone | 3,306.6 cycles per codeword over whole pairs of results | make test (dec_core_throughput) |
+| Frame timeline at the check node array, test code (no target) | 6,580.5 cycles from first to last edge, 46.1 to the next first edge in the slot, 122.5 to the result in the core; 6,587.4, 45.8 and 593.7 to the completion at the Offload top (200-cycle memory); 6,578.9, 47.1 and 167.7 at the Inline top | make test (dec_core_throughput, throughput_testcode_offload, throughput_testcode_inline) |
 | Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.1 cycles on average, 152 at most, issue to last result | make test (dec_core_layer_latency) |
 | Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 20 cycles from the last edge of the frame that ended; 24 behind a long GF(256) frame; 0 at every change under the count of idle cycles with a slot empty | make test (dec_core_code_switch, dec_core_code_switch_long) |
 | Check node array idle at a code change at the tops, every cycle with a decoding slot empty while a job whose input is in waits (target at most 64, Verification, Section 5) | 0 at every change but these: the change to the second job, 395 cycles behind the GF(256) frame on both builds, 519 (Offload) and 382 (Inline) in the random sequences, 2,306 in the fragmented-pages case; 474 at one change of the random Inline sequence behind two 16-page frames | make test (code_switch_behind_gf256_*, code_switch_random_offload); make measure (code_switch_random_inline, code_switch_fragment_inline) |
@@ -232,18 +237,28 @@ named.
 | The 27-page frame behind a 16-page and a 12-page frame that decode together (design review R23) | 50,592 cycles to stage, 236 idle cycles at the array with a slot empty once its input is in | make test (dec_core_large_pair_wait) |
 | Ninth job behind a GF(256) frame at n_m = 32 running ten iterations and eight test-code frames (design review R20) | accepted at cycle 48,896, when the first output frees a frame identifier; between the last edge of the eighth job (cycle 13,561) and the first edge of the ninth (49,539) the GF(256) frame issues alone | make test (dec_core_eight_frames) |
 | Edge-table stall, irregular weight-4 profile (design review R9) | 91 stalled requests of 35,168 with both frames on one copy, none on two copies | make test (dec_core_r9_one_copy, dec_core_r9_two_copies) |
-| DMA reads in flight at the Offload top (requirement eight) | 8 at a 400-cycle memory latency | make test (dma_reads_in_flight_offload) |
-| Completion record write at a 200-cycle memory latency | 205.6 cycles from AW to B, 1,056.5 cycles per job | make test (dma_record_latency_offload) |
+| DMA reads in flight at the Offload top (requirement eight) | 8 at a 400-cycle memory latency and never more, against a memory model that accepts 16; at most 8 writes | make test (dma_reads_in_flight_offload) |
+| Completion record write at a 200-cycle memory latency, up to four records in flight | 196.7 cycles from AW to B, 894.1 cycles per job | make test (dma_record_latency_offload) |
 | FB unit row interval, degree 4, B = 2.n_m | n_m cycles | make test (fb_unit_interval) |
 | FB unit row interval, degrees 5 to 12 (no target) | degree 12: 646.4 cycles per row at n_m = 32, B = 64; 356.6 at n_m = 16, B = 32 | make test (fb_unit_interval_long) |
 | Former staging, test code / GF(256) N = 512 n_m = 32 | 573 / 2,141 cycles, 544 / 2,112 back to back | make test (sym_former_staging) |
-| Reconfiguration soak, random commits every 20 to 80 frames with bad-profile commits (target 10,000 frames, none lost, duplicated or mismatched) | 5,000 frames per build on this release's RTL: passed on both builds, Offload 130 commits (17 bad), 1,318,872 cycles, Inline 140 commits (11 bad), 1,812,893 cycles; 10,000 frames per build passed on the RTL before the page table (Offload 248 commits, Inline 248); every converged frame and encoder output satisfies H | make soak (SOAK_FRAMES=5000; 10,000 by default) |
+| Reconfiguration soak, random commits every 20 to 80 frames with bad-profile commits, codes of one to twelve message pages, Offload jobs on four rings with changing priorities (target 10,000 frames, none lost, duplicated or mismatched; at least half of the commits with a frame in flight) | 1,000 frames per build passed on the RTL before the decoder-core and job-path changes of this release: Offload 634,150 cycles, 21 commits (1 bad, 5 over a held job), 20 with frames in flight besides a held job, 6 of two to twelve pages; Inline 724,311 cycles, 22 commits (2 bad, 4 over a held job), all with frames in flight, 2 of two to five pages; every converged frame and encoder output satisfies H. The short soaks of make test pass on this RTL | make soak (SOAK_FRAMES=1000; 10,000 by default) |
+| First access after a reset that cut traffic (reads waiting for data, writes waiting for responses, a W beat offered, a burst or an output packet in mid-transfer, a random point) | pass on both builds: APB completes in the second cycle without wait states, the Inline header beat is taken in the second cycle and ends as BAD_PROFILE, Offload keeps RREADY and BREADY high and issues nothing before the next doorbell | make test (reset_cut_first_access_offload, reset_cut_first_access_inline) |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
-| Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record written within 36 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
-| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M033 to M035, drawn for M007, M008 and M015, were run alone (mutants.py run --ids) | .ci/run (mutants.py run, prove.py) |
-| Line and branch coverage of rtl/ | 99.5% of line points (1,454 of 1,461) and 98.9% of branch points (2,072 of 2,094) after the listed exclusions; 151 of 152 cover points hit, the full VN order queue listed as a known miss | make coverage |
-| CI steps, clean clone, 8 cores, before the moves to make measure | lint 131 s, elab 399 s, test 2,552 s (229 passed, 1 known), coverage 7 s, formal 326 s, mutants 371 s, mutant proofs 315 s; 4,120 s in all. The estimates after the moves are in the Testing section (not measured) | .ci/run |
+| Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record's write issued within 28 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
+| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M028 and M030 left the table as lines gone, and M036 and M037 were drawn for them and run alone (mutants.py run --ids) before CI | .ci/run (mutants.py run, prove.py) |
+COVROW
+CIROW
+
+The decoder core and the tops decode the test code at the same rate. In every
+throughput run a frame takes about 6,580 cycles from its first to its last edge at the
+check node array, and the next frame in its decoding slot takes its first edge about 46
+cycles later. The I/O path of the tops adds only latency (about 170 cycles from a
+frame's last edge to its completion at the Inline top and 590 at the Offload top with a
+200-cycle memory, against 122 in the core), so it does not change the rate. The earlier
+core figure (3,030.6) was an average over nine intervals of results that leave in pairs
+about 600 cycles apart; over whole pairs it is 3,306.6.
 
 Both tops were synthesized block by block and timed linked in OpenSTA by `make synth`,
 before placement, at the ASAP7 slow corner and 480 MHz (period 2,083 ps), with the
@@ -278,7 +293,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_ecn | 45,412 | 6,175 | +942 | not run |
 | spb_former_lane | 8,339 | 1,210 | +1,027 | routed: +636 setup, +21 hold, 0 DRC |
 | spb_sym_former | 119,248 | 16,809 | +999 | not run |
-| spb_gf_perm | 8,281 | 1,170 | +682 | routed, 9,872 cells, 1,319 um2: setup +332 (slow) and +740 (fast), hold +20 (slow) and +47 (fast), 0 DRC |
+| spb_gf_perm | 8,293 | 1,172 | +682 | routed on the RTL before the package GF multiply (9,872 cells, 1,319 um2: setup +332 (slow) and +740 (fast), hold +20 (slow) and +47 (fast), 0 DRC) |
 | spb_vn_engine | 17,809 | 2,421 | +1,111 | detailed routing not finished in 5,400 s (507 violations left, port constraint before the clock reference) |
 | spb_vn_unit | 102,152 | 14,125 | +622 | not run |
 | spb_decision | 16,361 | 2,414 | +1,189 | routing not finished in 90 min |
@@ -286,15 +301,17 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_layer_sched (whole, 8 frames) | 315,822 | 44,529 + 28 fakeregfile_128x64 | +23 (register to register +843) | not run |
 | spb_layer_retire | 7,376 | 944 | +601 | not run |
 | spb_layer_issue | 68,459 | 9,443 | +242 | not run |
+| spb_layer_issue (LANE_DEPTH=2, SYN_REDUCED=1 make synth) | 30,722 | 4,268 | +254 (register to register +1,322) | not run |
 | spb_edge_fetch | 21,919 | 3,068 | +910 | not run |
 | spb_c2v_write | 27,540 | 3,640 | +404 | not run |
 | spb_former_write | 1,545 | 2 fakeregfile_128x64 in macros | +410 | routed, 3,235 cells, 292 um2 + 4 macros: setup +86 (slow) and +501 (fast), hold +84 (slow) and +21 (fast), 0 DRC |
 | spb_dec_buf | 6,426 | 670 + 2,247 in macros (8 fakeregfile_128x64) | +1,053 | not run |
 | spb_frame_table | 10,867 | 1,535 | +764 | not run |
 | spb_page_alloc | 861 | 131 | +701 | not run |
-| spb_msg_mem | 302,439 (block of make synth) | 37,184 + 88,060 in macros (32 fakeram7_256x256) | timed in the linked tops only (worst top path +201.8) | not run |
+| spb_msg_mem | 208,260, was 302,439 (block of make synth) | 25,861 + 89,376 in macros (32 fakeram7_256x256), was 37,184 + 88,060 | +629.9 (register to register +1,174.5) | not run |
 | spb_profile_mgr | 94,109 | 10,210 + 92,115 in macros | +201 | not run |
 | spb_prof_etab | 60,674 | 5,637 + 89,376 in macros | +397 | not run |
+| spb_prof_etab (COPIES=4, SYN_REDUCED=1 make synth) | 14,390 | 1,531 + 22,344 in macros (8 fakeram7_256x256) | +360 | not run |
 | spb_prof_validate | 12,274 | 1,677 + 2,739 in macros | +742 | not run |
 | spb_prof_scan | 7,933 | 1,101 + 1,685 in macros | +444 | not run |
 | spb_regs | 1,006 | 146 | +560 | routed: +421 setup, +11 hold, 0 DRC |
@@ -307,14 +324,16 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_enc_pack | 1,439 | 233 | +1,214 | routed, 1,535 cells, 243 um2: setup +890 (slow) and +1,207 (fast), hold +79 (slow) and +36 (fast), 0 DRC |
 | spb_enc_scan | 10,465 | 1,459 + 1 macro | +710 | not run |
 | spb_enc_solve | 32,334 | 4,218 + 4 macros | +730 | not run |
-| spb_gf_tables | 21,946 | 3,126 | +671 | not run |
+| spb_gf_tables | 20,948 | 3,082 | +672 | not run |
+| spb_job_router | 21,702 | 3,386 | +555 (port to port, core abort to decoder abort) | not run |
+| spb_fb_store | 6,430 | 841 + 11,236 in macros (40 fakeregfile_128x64) | +553 | not run |
 | spb_former_front | 17,459 | 2,502 | +634 | not run |
 | spb_ecn_sorter | 22,903 | 3,151 | +967 | not run |
 | spb_harq_ctl | 2,262 | 318 | +388 | not run |
 | spb_harq_mem | 11,506 | 1,424 + 8 macros | +373 | not run |
 | spb_offload_seq | 10,176 | 1,396 | +502 | not run |
 | spb_inline_seq | 3,854 | 526 | +502 | not run |
-| spb_layer_admit | 211 | 24 | +753 | IO placement fails: 896 pins need a die perimeter of 86 um, the 40% utilization gives 39 um |
+| spb_layer_admit | 156 (was 211 with 896 pins) | 18.9 | +746 (22 pins) | routed before the narrow port on a 27 x 27 um die sized from its 896 pins, 275 cells: setup +621 (slow) and +709 (fast), hold +90 (slow) and +27 (fast), 0 DRC |
 | spb_syndrome | 1,044 | 138 | +640 | routed, 1,056 cells, 138 um2: setup +595 (slow) and +731 (fast), hold +79 (slow) and +48 (fast), 0 DRC |
 | spb_core_ram_fifo | 591 | 83 | +1,147 | routed, 610 cells, 84 um2: setup +1,088 (slow) and +1,297 (fast), hold +102 (slow) and +49 (fast), 0 DRC |
 | spb_core_fifo | 217 | 31 | +1,182 | not run |
@@ -385,12 +404,16 @@ check passed.
 ## Implementation
 
 Implementation uses the OpenROAD flow with ASAP7 from one configuration (syn/config.mk)
-and one constraint file (syn/constraint.sdc). The clock is 480 MHz. Every port except the
+and one constraint file (syn/constraint.sdc). The clock is 480 MHz, with 50 ps of setup and
+20 ps of hold uncertainty. Inputs are driven by the platform's synthesis driver cell
+(BUFx2_ASAP7_75t_R) and outputs carry its synthesis load of 3.898 fF. Every port except the
 clock has a maximum delay of 30% of the period and a minimum delay of 5% on inputs and
 zero on outputs. Port delays are counted from the clock arrival at one of the unit's own
 flops, so after clock tree synthesis they include the unit's insertion delay at each
 corner, as the flops that drive and receive the ports on a chip sit on the same clock
-tree. There are no other timing exceptions. The flow runs in a folder outside the
+tree. A unit without a flop has no such reference, so the constraint file stops with an
+error rather than count its ports from the ideal edge. There are no other timing
+exceptions. The flow runs in a folder outside the
 repository, named by `SYN_WORK`. For synthesis, `spb_ram` maps every array over 4,096
 bits to ASAP7 fakeram macros and `spb_ram_1r1w` to fakeregfile macros when
 `SPB_SYNTH_MACROS` is defined. The check engine keeps its own hierarchy in synthesis
@@ -407,12 +430,20 @@ A block netlist newer than its sources is reused. `make synth UNIT=<module>` syn
 one unit.
 
 `make pnr UNIT=<module>` takes one unit to routing and checks setup and hold at the slow
-and fast corners, unrouted nets and router DRC. `make pnr` without a unit lays out every
-unit of syn/units.txt in turn. A unit past 40,000 cells is laid out through its listed
-sub-units, or at the reduced parameters named there (spb_msg_mem with one read and one
-write port and short queues). Three units past 40,000 cells (spb_ecn, spb_prof_etab,
-spb_layer_issue) have neither a size parameter nor sub-units that hold most of their
-logic, so make pnr refuses them.
+and fast corners, unrouted nets and router DRC. Synthesis and each report stop after
+2,400 s (SYN_TIMEOUT), and the layout stops after 10,800 s (PNR_TIMEOUT). `make pnr`
+without a unit lays out every whole and reduced unit of syn/units.txt three at a time
+(PNR_JOBS), on two cores each, largest first by the cell count on its line. A unit is
+started only while the memory shares of the running units stay within 24 GB
+(PNR_MEMORY_GB), each share scaled from 18 GB at 60,000 cells. A unit past 40,000 cells
+is laid out through its listed sub-units or at the reduced parameters named there.
+spb_ecn is laid out through spb_ecn_sorter, whose two instances hold all of it but a
+small output select. spb_msg_mem is laid out with one read and one write port and short
+queues, spb_prof_etab with four of its sixteen edge-table copies (COPIES=4), and
+spb_layer_issue with two-entry lane queues (LANE_DEPTH=2). `SYN_REDUCED=1 make synth
+UNIT=<module>` synthesizes a reduced unit at the parameters of its line. Where the pins
+of a unit need more die edge than 40% utilization gives, the configuration makes its die
+a square sized from the pin count.
 
 ## Known Issues
 
@@ -429,19 +460,22 @@ with their failure messages and do not fail `make test`.
 | spb_layer_sched has 23 ps of margin at its own ports | The worst path of the unit alone runs port to port from the frame input through the frame select and channel-base add of spb_former_write to the former's write address (register to register +843 ps). It does not exist in the linked tops. A register on that port would remove it. |
 | C2V write queue | Each lane's C2V write passes a two-entry queue in spb_c2v_write, which removed the port-to-port path of spb_layer_sched and costs about 18,700 cells (spb_c2v_write 27,540, was 8,825) and one cycle of write latency. The test-code throughput went from 3,301 to 3,341 cycles per codeword with the page table and the queue; the share of each was not measured. |
 | Message memory of 2.1 Mbit against about 1.3 Mbit in the requirements | One frame of the largest profile needs 1.75 Mbit (Microarchitecture, Section 4). |
-| Page table in registers | The table of 8 frames by 32 pages (1,280 bits) is read by all 17 message-memory requesters in the same cycle, so it stays in registers with one select per requester. spb_page_use_checker reaches the message memory and the allocator through hierarchical references from its binding on spb_dec_core, and the message-memory unit test never rewrites the table under traffic (the decoder-core and top tests do). |
+| Page table in registers | The table of 8 frames by 32 pages (1,280 bits) is read by all 17 message-memory requesters in the same cycle, so it stays in registers. The lanes select their page from four rows (the frame and the sealed frame of each slot), the former from the whole table. spb_page_use_checker reaches the message memory and the allocator through hierarchical references from its binding on spb_dec_core, and the message-memory unit test never rewrites the table under traffic (the decoder-core and top tests do). |
+| Message memory before-figures not re-measured | The synthesis of the earlier spb_msg_mem was not repeated with this release's flow, so its 302,439 cells and 88,060 um2 of macros come from the earlier make synth run. |
 | Column weights kept as a per-slot copy | An edge-table entry uses all 32 bits (link, layer and row ends, coefficient, column); carrying the 2-bit weight code needs 16 more bits per edge-table word. |
 | Profile manager edge-table selects and copy headers in flops | spb_prof_etab (60,674 of the profile manager's 94,109 cells) keeps five 256-bit 16:1 read selects, because merging the validation and EDGE_DATA channels would lengthen EDGE_DATA wait states past the specified four cycles. The 16 copy headers answer register reads without wait states. Validation takes 800 to 1,400 cycles longer than before its per-column RAM. |
 | FB unit stores take 320 fakeregfile_128x64 macros | Each row owns fixed regions in five banks; a slot table would save about 17% of the macro area. |
-| Completion record writes and HARQ streams are one at a time | Measured within the throughput target (a record write takes 206 cycles at a 200-cycle latency); the HARQ lock wait path was removed because streams are serialized. |
+| HARQ streams on one process are serialized | In Offload a HARQ stream starts while the write response of the one before it is owed, unless both name one HARQ process; a job on a held process stops the job queue until the release. Output writes and up to four completion records are in flight at once. The decoder core sets the pace, so the test-code figures at the Offload top are within a few cycles per codeword of the Inline top and the decoder core at 200 and 500 cycles of memory latency. |
 | Weight-4 columns lose about 0.7 dB against BP | Algorithm, Section 10: the max-log arithmetic has no correction of the listed costs, and the offset cannot recover it (a float min-sum decoder shows the same loss). |
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
-| Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,307.0 cycles per codeword gives 111.5 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
+| Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,308.5 cycles per codeword at the Offload top gives 111.4 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
 | Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 646.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
-| Soak of 10,000 frames on this release's RTL not run | 5,000 frames per build passed on this RTL and 10,000 per build on the RTL before the page table; the longer run did not fit the time before landing. |
-| Soak on short codes | make soak commits profiles of N = 16 to 32 with n_m 8 or 12; full-length codes change under traffic only in the shorter code-change and corner tests. |
+| Soak of 10,000 frames on this release's RTL not run | 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release (make soak SOAK_FRAMES=1000, 2,576 s Offload and 2,773 s Inline on a heavily loaded machine). 10,000 frames take about 6.3 and 7.2 million cycles, estimated at 2.5 to 3 hours per build on a free core, so the default SOAK_TIMEOUT of 14,400 s is enough only on a lightly loaded machine. In the Inline run no commit under traffic had six or more pages. |
+| Short soak tests over their time aim | soak_inline (100 frames, 138,000 cycles) and soak_bad_offload (100 frames, 132,840 cycles) are estimated at about three minutes each on an idle machine, because loading the multi-page profiles before the traffic takes most of their cycles. |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
-| Layout of most units not run | make pnr over the whole of syn/units.txt has not been run. Laid out with this release's port constraint: spb_dma, spb_dec_hold, spb_core_fork, spb_syndrome, spb_core_ram_fifo, spb_enc_pack, spb_former_write; with the earlier one: spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick. spb_vn_engine stopped in detailed routing at the 5,400 s limit (507 violations left, earlier constraint) and spb_decision did not finish detailed routing in 90 minutes, one attempt each on a shared machine. spb_ecn, spb_prof_etab and spb_layer_issue are past 40,000 cells without a size parameter or sub-units, so make pnr refuses them; each needs a size parameter or a split. The logic of a split unit between its sub-units (the glue of spb_dec_core, spb_fb_unit and others) is not laid out, and the reduced spb_msg_mem (27,814 cells and 32 macros) was not tried. spb_layer_admit (211 cells, 896 pins) fails IO placement, because the one configuration sizes the die from the cell area; a pin-bound unit needs a die size from its pin count. |
+| Layout of most units not run | make pnr over the whole of syn/units.txt has not been run. Laid out with this release's port constraint: spb_dma, spb_dec_hold, spb_core_fork, spb_syndrome, spb_core_ram_fifo, spb_enc_pack, spb_former_write; with the earlier one: spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick. spb_vn_engine stopped in detailed routing at the 5,400 s limit (507 violations left, earlier constraint) and spb_decision did not finish detailed routing in 90 minutes, one attempt each on a shared machine. spb_ecn is now laid out through spb_ecn_sorter, spb_prof_etab at four copies and spb_layer_issue with two-entry lane queues; none of these three layouts has been run. The logic of a split unit between its sub-units (the glue of spb_dec_core, spb_fb_unit and others) is not laid out, and the reduced spb_msg_mem (27,814 cells and 32 macros) was not tried. spb_layer_admit routed clean on a die sized from its pin count (before its narrow port). |
+| Layouts before the clock uncertainty, drive and load | Every layout listed except spb_layer_admit, and the linked-top synthesis, ran before the constraint gained 50 ps setup and 20 ps hold uncertainty, a driving cell and an output load. Units with little margin (spb_fb_pick, spb_layer_sched at its ports) may now fail. The next make synth re-synthesizes every block, because the constraint and configuration changed. |
+| Offload worst path not re-timed | The path of +201.8 ps from the I/O sequencer queue through the job router into the frame table's page count now ends at the router's decoder job register. The linked tops have not been synthesized since this change, nor since the message memory, staging and job-path changes of this release. |
 | Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma) and +14 ps (spb_dec_hold), because the flow repairs hold to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
 | Netlist simulation of the tops | make netlist_top ran one short test (e2e_small64_inline) on the Inline netlists of the RTL before the page table; the Offload netlist top was not built. It runs without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it, and whether the block libraries start from the harness's random state was not checked. The glue was not started from X in Icarus, which would need the whole top (about 40 GB); every block was, as a unit. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted; the comparison needs stimulus that follows the protocol. The control-output lists of dv/netlist/units.txt are written by hand. |
@@ -449,7 +483,7 @@ with their failure messages and do not fail `make test`.
 | VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
-| Formal bounds at small settings | The completion-queue progress bound is proved with write responses at most one cycle late (simulation checks the stall-based form at any latency); the sorter saturation proof runs at GF(64) with n_m = 8. |
-| CI over its aims | By the estimates of the Testing section, `.ci/run` takes about 46 minutes on 8 cores and 168 minutes on 2, against half an hour and 100 minutes, and CI is cut at 120 minutes. make test is bound by CPU time. Not done yet: taking the six tests on the RAM macro models and their two top builds out of make test would save about 250 s on 8 cores and 1,000 s on 2 (replay); a compile cache such as ccache (Verilator's OBJCACHE) would let every mutant build compile only the files its line changes, because Verilator rewrites all generated files and make compiles them all again (fb_unit: 1 of 48 files changed for M034); the fb_unit testbench takes about 690 s to build for 244 s of tests. |
+| Formal bounds at small settings | The completion-queue progress bound (a ready record's write issued within 28 cycles, or 15 plus stalls) is proved with write responses at most one cycle late (simulation checks the stall-based form at any latency); the sorter saturation proof runs at GF(64) with n_m = 8. The bounded progress proofs of inline_seq, out_packet and ring_cq assume ports that never stall (every port ready, no abort, a sink always ready, room in every ring with no failed write), so they bound the latency of a pipeline without stalls, not freedom from hangs. |
+CIISSUE
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
 | Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers and the environment of the two completion-queue proofs. |
