@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top m013_syndrome spb_pkg.sv spb_gf_mul.sv spb_syndrome.sv spb_syndrome_mutant.sv m013_syndrome.sv

@@ -187,8 +187,9 @@ e2e_large_frames_offload and e2e_large_frames_inline stay in make test at full l
 With the moves above, the Inline one is the only top-level test of the Inline build that
 decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
 
-The step times of `.ci/run` below are estimates and still need a measured run on a clean
-clone. The test step was estimated by replaying make test's scheduling (build slots,
+The step times of `.ci/run` below are estimates. A clean-clone run on 8 cores shared
+with other test runs measured lint 78 s, elab 336 s and make test 3,126 s (Measured
+Results), which leaves the estimates unconfirmed on a free machine. The test step was estimated by replaying make test's scheduling (build slots,
 workers and the longest-first order of dv/scripts/run_tests.py) over the seconds of
 dv/tests/test_seconds.txt, with the cores shared evenly between running jobs. A top
 model took 877 s of CPU time to build (spb_offload with coverage, measured with
@@ -248,8 +249,8 @@ named.
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
 | Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record's write issued within 28 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
 | Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M028 and M030 left the table as lines gone, and M036 and M037 were drawn for them and run alone (mutants.py run --ids) before CI | .ci/run (mutants.py run, prove.py) |
-COVROW
-CIROW
+| Line and branch coverage of rtl/ | 99.2% of line points (1,477 of 1,489) and 99.1% of branch points (2,168 of 2,188) after the listed exclusions; 153 of 154 cover points hit, the full VN order queue listed as a known miss. Measured before the last merge (HARQ stream overlap) and with four exclusions that had not yet followed their moved lines | make coverage |
+| CI steps, clean clone, 8 cores shared with other test runs, before the last merge and fixes | lint 78 s, elab 336 s (both builds side by side), test 3,126 s (232 passed, 5 known, 2 failed on the known-failure list check that the next commit fixed), coverage 7 s (failed on four moved exclusions, fixed in the same commit), mutant table 1 s, then side by side formal passed in 540 s, mutants passed in 433 s (24 rows killed, 6 equivalent rows not simulated) and the mutant proofs had proved M010 and were still on M013 after 15 minutes, whose miter, after the GF multiply moved into the package, is slow under yices; it now runs on bitwuzla, which proves it in 11 s (prove.py M013) | .ci/run |
 
 The decoder core and the tops decode the test code at the same rate. In every
 throughput run a frame takes about 6,580 cycles from its first to its last edge at the
@@ -484,6 +485,6 @@ with their failure messages and do not fail `make test`.
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
 | Formal bounds at small settings | The completion-queue progress bound (a ready record's write issued within 28 cycles, or 15 plus stalls) is proved with write responses at most one cycle late (simulation checks the stall-based form at any latency); the sorter saturation proof runs at GF(64) with n_m = 8. The bounded progress proofs of inline_seq, out_packet and ring_cq assume ports that never stall (every port ready, no abort, a sink always ready, room in every ring with no failed write), so they bound the latency of a pipeline without stalls, not freedom from hangs. |
-CIISSUE
+| CI over its aims | The last run on a clean clone took 3,126 s for make test alone on 8 cores shared with other test runs, and the replay of the recorded test seconds gives about 46 minutes for the whole run on 8 free cores and 168 minutes on 2 (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. make test is bound by CPU time: the top models take about 900 s of CPU time each to build and simulate at a few hundred cycles per second, so the top-level tests dominate. Not done yet: taking the six tests on the RAM macro models and their two top builds out of make test, a compile cache for the mutant builds, and a faster top simulation. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
-| Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers and the environment of the two completion-queue proofs. |
+| Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers, the environment of the two completion-queue proofs, the read and write round-robin picks of spb_dma, and the port list of spb_offload_seq with that of spb_offload_stream, which it passes through. |
