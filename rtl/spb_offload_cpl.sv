@@ -7,8 +7,8 @@
 // queue for its write response while later results go ahead with their own
 // writes. Completions leave that queue in order, each after its own response,
 // so every write of a job has its response before the completion goes to the
-// ring. An AXI error on the job's data turns a converged or failed result into
-// ABORTED.
+// ring. An AXI error on the job's data, or a software abort that arrives before
+// the completion leaves, turns a converged or failed result into ABORTED.
 module spb_offload_cpl
   import spb_pkg::*;
 #(
@@ -55,6 +55,10 @@ module spb_offload_cpl
   input  logic               out_done,
   input  logic               out_err,
 
+  // Software aborts of jobs whose completion has not left
+  input logic             abort_valid,
+  input logic [SEQ_W-1:0] abort_seq,
+
   // Completions in acceptance order
   output logic     cpl_valid,
   output spb_cpl_t cpl,
@@ -99,6 +103,27 @@ module spb_offload_cpl
   always_ff @(posedge clk) begin
     if (acc_push) begin
       out_line_q[acc_seq[TAB_W-1:0]] <= acc_out_addr[AXI_AW-1:4];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Software abort marks
+  // ---------------------------------------------------------------------------
+  // A result can leave the core before an abort reaches it there, and its
+  // status stays open until its completion leaves the queue below, so every
+  // abort is also kept here by sequence number.
+  logic [TABLE-1:0] abort_mark_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_mark_q <= '0;
+    end else begin
+      if (acc_push) begin
+        abort_mark_q[acc_seq[TAB_W-1:0]] <= 1'b0;
+      end
+      if (abort_valid) begin
+        abort_mark_q[abort_seq[TAB_W-1:0]] <= 1'b1;
+      end
     end
   end
 
@@ -259,6 +284,7 @@ module spb_offload_cpl
   pend_t                    pend_head;
   logic                     pend_pop;
   logic                     head_err;
+  logic                     head_abort;
   logic                     cpl_valid_q;
   logic                     write_error_q;
   spb_cpl_t                 cpl_q;
@@ -270,6 +296,11 @@ module spb_offload_cpl
   assign pend_pop  = pend_count_q != '0 && (!pend_head.written || rsp_count_q != '0);
   assign rsp_pop   = pend_pop && pend_head.written;
   assign head_err  = pend_head.written && rsp_err_q[rsp_rd_q];
+
+  // Only a converged or failed result is still open to an abort
+  assign head_abort = (pend_head.cpl.status == ST_CONVERGED || pend_head.cpl.status == ST_FAILED)
+                   && (abort_mark_q[pend_head.cpl.seq[TAB_W-1:0]]
+                       || (abort_valid && abort_seq == pend_head.cpl.seq));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,7 +325,7 @@ module spb_offload_cpl
     end
   end
 
-  // Final status: an AXI error aborts a job whose result was otherwise final
+  // Final status: an AXI error, then a software abort, ends a job with data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_valid_q   <= 1'b0;
@@ -305,9 +336,9 @@ module spb_offload_cpl
       write_error_q <= pend_pop && head_err;
       if (pend_pop) begin
         cpl_q <= pend_head.cpl;
-        if (head_err) begin
+        if (head_err || head_abort) begin
           cpl_q.status      <= ST_ABORTED;
-          cpl_q.cause       <= CAUSE_AXI_WRITE;
+          cpl_q.cause       <= head_err ? CAUSE_AXI_WRITE : CAUSE_SW_ABORT;
           cpl_q.iters       <= '0;
           cpl_q.harq_erased <= 1'b0;
         end

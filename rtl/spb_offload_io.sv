@@ -554,6 +554,8 @@ module spb_offload_io
     .out_data       (wr_data[W_OUT]),
     .out_done       (wr_done[W_OUT]),
     .out_err        (wr_err[W_OUT]),
+    .abort_valid    (abort_hit),
+    .abort_seq      (abort_seq),
     .cpl_valid      (cpl_valid),
     .cpl            (cpl),
     .res_taken      (res_taken),

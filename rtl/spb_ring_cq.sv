@@ -372,12 +372,15 @@ module spb_ring_cq
   // Abort search
   // ---------------------------------------------------------------------------
   // The oldest entry of the ring with the tag is the job named. A filled entry
-  // has its final status, so the abort then does nothing.
+  // has its final status, so the abort then does nothing. The entry filled in
+  // this cycle counts as filled, because its completion has already left the
+  // stage that applies aborts.
   logic [CQ_DEPTH-1:0] match_q;
   ring_t               search_ring_q;
   logic                search_q;
   qptr_t               found;
   logic                found_any;
+  logic                filling;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,7 +416,8 @@ module spb_ring_cq
     end
   end
 
-  assign abort_hit = search_q && found_any && !filled_q[search_ring_q][found];
+  assign filling   = cpl_valid && cpl.ring == search_ring_q && fill_q[search_ring_q] == found;
+  assign abort_hit = search_q && found_any && !filled_q[search_ring_q][found] && !filling;
   assign abort_seq = entry_q[search_ring_q][found].seq;
 
 endmodule

@@ -15,5 +15,13 @@ bind spb_offload_io spb_offload_io_checker u_offload_io_checker (
   .core_llr_abort(core_llr_abort),
   .core_llr_cause(core_llr_cause),
   .accepted_inc  (accepted_inc),
-  .completed_inc (completed_inc)
+  .completed_inc (completed_inc),
+  .res_taken     (core_res_valid && core_res_ready),
+  .res_seq       (core_res_job.seq),
+  .job_push      (job_push),
+  .job_seq       (fe_job.seq),
+  .abort_hit     (abort_hit),
+  .abort_seq     (abort_seq),
+  .cpl_valid     (cpl_valid),
+  .cpl           (cpl)
 );

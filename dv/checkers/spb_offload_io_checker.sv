@@ -17,7 +17,15 @@ module spb_offload_io_checker
   input logic                                      core_llr_abort,
   input spb_cause_e                                core_llr_cause,
   input logic                                      accepted_inc,
-  input logic                                      completed_inc
+  input logic                                      completed_inc,
+  input logic                                      res_taken,
+  input logic       [        SEQ_W-1:0]            res_seq,
+  input logic                                      job_push,
+  input logic       [        SEQ_W-1:0]            job_seq,
+  input logic                                      abort_hit,
+  input logic       [        SEQ_W-1:0]            abort_seq,
+  input logic                                      cpl_valid,
+  input spb_cpl_t                                  cpl
 );
 
   // ---------------------------------------------------------------------------
@@ -72,6 +80,50 @@ module spb_offload_io_checker
   assert property (@(posedge clk) disable iff (!rst_n) completed_inc |-> in_flight_q != '0 || accepted_inc);
 
   // ---------------------------------------------------------------------------
+  // Aborts before the completion leaves
+  // ---------------------------------------------------------------------------
+  // An abort that names a job whose completion has not left for its ring must
+  // end a converged or failed job as ABORTED. Jobs in flight are at most four
+  // rings of 16, so the low six sequence bits name one job.
+  localparam int NAMED_W = 6;
+
+  logic [(1 << NAMED_W)-1:0] named_q;
+  logic [(1 << NAMED_W)-1:0] taken_q;
+  logic [(1 << NAMED_W)-1:0] late_q;
+  logic                      cpl_named;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      named_q <= '0;
+      taken_q <= '0;
+      late_q  <= '0;
+    end else begin
+      if (job_push) begin
+        named_q[job_seq[NAMED_W-1:0]] <= 1'b0;
+        taken_q[job_seq[NAMED_W-1:0]] <= 1'b0;
+        late_q[job_seq[NAMED_W-1:0]]  <= 1'b0;
+      end
+      if (res_taken) begin
+        taken_q[res_seq[NAMED_W-1:0]] <= 1'b1;
+      end
+      if (abort_hit) begin
+        named_q[abort_seq[NAMED_W-1:0]] <= 1'b1;
+        late_q[abort_seq[NAMED_W-1:0]]  <= taken_q[abort_seq[NAMED_W-1:0]]
+                                        || (res_taken && res_seq == abort_seq);
+      end
+    end
+  end
+
+  assign cpl_named = named_q[cpl.seq[NAMED_W-1:0]];
+
+  a_abort_before_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_hit |-> !(cpl_valid && cpl.seq == abort_seq));
+
+  a_abort_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_named |->
+      cpl.status == ST_ABORTED || cpl.status == ST_BAD_PROFILE);
+
+  // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
   c_job_backpressure :
@@ -79,6 +131,10 @@ module spb_offload_io_checker
 
   c_llr_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) core_llr_valid && !core_llr_ready);
+
+  c_abort_after_result :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_valid && late_q[cpl.seq[NAMED_W-1:0]]
+      && cpl.cause == CAUSE_SW_ABORT);
 
   c_llr_abort :
   cover property (@(posedge clk) disable iff (!rst_n) core_llr_valid && core_llr_ready && core_llr_abort);

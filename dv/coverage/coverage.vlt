@@ -13,7 +13,7 @@ coverage_off -file "*rtl/spb_edge_fetch.sv" -lines 139           // default: beg
 coverage_off -file "*rtl/spb_encoder.sv" -lines 161              // default:   state_q <= ENC_IDLE;
 coverage_off -file "*rtl/spb_inline_seq.sv" -lines 259           // default: begin
 coverage_off -file "*rtl/spb_layer_sched.sv" -lines 464          // default: begin
-coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 167          // default: begin
+coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 192          // default: begin
 coverage_off -file "*rtl/spb_offload_queue.sv" -lines 274        // default: begin
 coverage_off -file "*rtl/spb_offload_stream.sv" -lines 317       // default: begin
 coverage_off -file "*rtl/spb_output.sv" -lines 185               // default: begin

@@ -607,13 +607,22 @@ int main(int argc, char** argv) {
     }
     top.core_llr_ready = !llr_hold && !tb::chance(rng, options.core_bp);
 
-    // Aborts after the result has left the core, and aborts that name no job, do nothing
+    // An abort after the result has left the core comes before the job's
+    // completion, whose output beats wait for it, so the job ends ABORTED
+    // (Interface Specification, Section 5.4). Aborts that name no job do nothing.
     if (late_job >= 0 && !top.abort_valid) {
       Job& j = jobs[size_t(late_job)];
       top.abort_valid = 1;
       top.abort_ring = uint8_t(j.ring);
       top.abort_tag = uint16_t(j.tag);
       j.abort_sent = true;
+      j.abort_at = now;
+      if (j.cpl.status == spb::ST_CONVERGED || j.cpl.status == spb::ST_FAILED) {
+        j.cpl.status = spb::ST_ABORTED;
+        j.cpl.cause = spb::CAUSE_SW_ABORT;
+        j.cpl.iters = 0;
+        j.cpl.harq_erased = false;
+      }
       late_job = -1;
       ++aborts_after_result;
     } else if (options.late > 0 && !top.abort_valid && tb::chance(rng, 1)) {
@@ -707,7 +716,12 @@ int main(int argc, char** argv) {
       }
     }
     top.core_res_valid = res_presenting;
-    if (out_phase && !out_valid && !tb::chance(rng, options.core_bp)) out_valid = true;
+    bool out_hold = false;
+    if (out_phase && next_result > 0) {
+      const Job& oj = jobs[size_t(core_order[next_result - 1])];
+      out_hold = oj.kind == ABORT_LATE && (!oj.abort_sent || now == oj.abort_at);
+    }
+    if (out_phase && !out_valid && !out_hold && !tb::chance(rng, options.core_bp)) out_valid = true;
     top.core_out_valid = out_valid;
     top.core_out_data = out_phase ? res_beats[out_beat] : 0;
     top.core_out_last = out_phase && out_beat + 1 == res_beats.size();
