@@ -701,6 +701,8 @@ Validation of two slots                      Validations are serialized in reque
 Abort and the job's completion               If the completion's status is fixed first,
                                              the abort does nothing; otherwise the job
                                              completes ABORTED
+Abort and an error response on the job's     The job completes ABORTED with cause
+output write (Offload)                       AXI_WRITE, and DATA_ERROR is raised
 Two jobs on one HARQ process                 The later job's stream starts after the
                                              earlier job's write-back and combines with
                                              its result, or with an erased buffer if the

@@ -714,6 +714,16 @@ in a queue of their own. A completion leaves the head of the queue when it needs
 response or its response is in, so completions reach the rings in acceptance order,
 each after its own data.
 
+A result can leave the decoder core before a software abort reaches it there, and its
+status stays open until its completion leaves the queue. Every abort whose entry the
+search in ``spb_ring_cq`` finds unfilled is therefore also marked in ``spb_offload_cpl``
+by the low six bits of its sequence number. A converged or failed completion that leaves with its mark
+set, or in the cycle of its abort, leaves as ABORTED with cause SW_ABORT. The output data
+of such a job is still written, and its completion still waits for the write response.
+An error response on that write takes precedence and gives cause AXI_WRITE. The search
+treats the entry filled in the current cycle as filled, so an abort that arrives after
+the completion has left does nothing.
+
 ``spb_ring_cq`` takes the rings with a ready record in round robin and issues one record
 write every four cycles, with up to four writes in flight. A queue of ring numbers names
 the ring of each response. An entry leaves its ring's queue, and CQ_TAIL moves, with the

@@ -122,8 +122,11 @@ test compares each result with the model bit for bit (Section 3).
      - abort_top (before decoding, while decoding, in the HARQ write-back, after
        completion, while the result is under way), abort_wb_data_offload (while the
        output writes wait for their responses), harq_abort, harq_late_abort, ring_abort,
-       ring_late_aborts, dec_core_abort
-     - listed miss. abort_wb_data_offload fails: the job completes CONVERGED
+       ring_late_aborts (also after the result has left the core, before its output
+       data), dec_core_abort, with the Offload I/O checker asserting that an abort which
+       names a job before its completion leaves ends a converged or failed job as
+       ABORTED
+     - passes
    * - About 100 Mbit/s of decoded information at 10 iterations
      - Section 5 below
      - Follows from throughput_testcode (768 information bits per 3,308.5 cycles, 111.4
@@ -371,7 +374,7 @@ The corner cases of the statement of work and the reset rules are listed below.
      - abort_top_offload (HARQ write-back with responses held), abort_wb_data_offload
        (output writes with responses held, before the record), harq_abort and
        ring_abort in the unit testbenches
-     - listed miss. abort_wb_data_offload fails
+     - passes
    * - No port accepts a transfer while in reset
      - reset_first_cycle, and reset_cut_first_access with reset asserted while
        transfers are open (both tops)
@@ -481,8 +484,10 @@ README, Measured Results.
      - 24 caught, 6 proved equivalent, none waived
      - passes
    * - CI within half an hour
-     - Estimated at about 46 minutes on 8 cores and 168 minutes on 2 after the long
-       measurements moved to make measure (README, Testing); not yet measured
+     - Estimated at about 46 minutes on 8 free cores and 168 minutes on 2 after the long
+       measurements moved to make measure (README, Testing). The last clean-clone run of
+       .ci/run, on 8 cores shared with other test runs, took 3,126 s for make test
+       alone. No whole run has been timed on a free machine
      - listed miss
    * - make synth of the full design at 480 MHz
      - Both tops synthesized block by block and timed linked in OpenSTA with positive
