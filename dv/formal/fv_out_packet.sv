@@ -23,7 +23,7 @@ module fv_out_packet
   input  logic                 axis_out_tready
 );
 
-  localparam int AGE_W = $clog2(LIMIT + 2);
+  localparam int AGE_W = $clog2(LIMIT + 8);
 
   typedef logic [AGE_W-1:0] age_t;
 
@@ -191,41 +191,101 @@ module fv_out_packet
 
 `ifdef PROGRESS
   // ---------------------------------------------------------------------------
-  // Progress within a bound
+  // Bits source
   // ---------------------------------------------------------------------------
-  // With the sink always ready and information bits offered every cycle, ended
-  // by the LIMIT-th data beat at the latest, the last beat of a packet leaves
-  // at most LIMIT + 1 cycles after its result is taken.
-  age_t age_q;
-  age_t beats_q;
+  // A result with data has 1 to LIMIT beats of information bits, one per 64
+  // bits. The source offers them only for the open result, with out_last on
+  // the final beat, and may hold them back in any cycle, as may the sink.
+  localparam int BEAT_W = $clog2(LIMIT + 1);
+
+  typedef logic [BEAT_W-1:0] beat_t;
+
+  beat_t beats_needed;
+  beat_t need_q;
+  beat_t taken_q;
+  beat_t owed;
+  logic  bits_legal;
+
+  assign beats_needed = has_data ? beat_t'((res_bits + LLR_CNT_W'(AXIS_DW - 1)) >> $clog2(AXIS_DW)) : '0;
+  assign owed         = need_q - taken_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_q   <= '0;
-      beats_q <= '0;
+      need_q  <= '0;
+      taken_q <= '0;
     end else if (res_fire) begin
-      age_q   <= '0;
-      beats_q <= '0;
-    end else begin
-      if (open_q && age_q != age_t'(LIMIT + 1)) begin
-        age_q <= age_q + age_t'(1);
-      end
-      if (out_fire) begin
-        beats_q <= beats_q + age_t'(1);
-      end
+      need_q  <= beats_needed;
+      taken_q <= '0;
+    end else if (out_fire) begin
+      taken_q <= taken_q + beat_t'(1);
     end
   end
 
-  m_sink_ready: assume property (@(posedge clk) axis_out_tready);
+  assign bits_legal = !res_valid || !has_data
+                   || (res_bits != '0 && res_bits <= LLR_CNT_W'(LIMIT * AXIS_DW));
 
-  m_bits_offered: assume property (@(posedge clk) out_valid);
+  m_bits_legal: assume property (@(posedge clk) bits_legal);
 
-  m_bits_bounded: assume property (@(posedge clk) beats_q < age_t'(LIMIT - 1) || out_last);
+  m_bits_owed: assume property (@(posedge clk) !rst_n || !out_valid || (open_q && owed != '0));
 
-  fv_age_bound: assert property (@(posedge clk) !rst_n || !open_q || age_q <= age_t'(LIMIT));
+  m_bits_last: assume property (@(posedge clk) !out_valid || out_last == (owed == beat_t'(1)));
 
-  fv_age_beats: assert property (@(posedge clk)
-    !rst_n || !open_q || (age_q == beats_q && axis_out_tvalid && (!u_dut.data_q || beats_q < age_t'(LIMIT))));
+  // ---------------------------------------------------------------------------
+  // Progress within a bound
+  // ---------------------------------------------------------------------------
+  // A cycle counts when the sink takes a valid beat or has none offered, and
+  // the source offers a beat if one is owed. The last beat of a packet leaves
+  // in the counted cycle after its data beats at the latest.
+  age_t waited_q;
+  logic offered;
+
+  assign offered = (!axis_out_tvalid || axis_out_tready) && (owed == '0 || out_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else if (res_fire) begin
+      waited_q <= '0;
+    end else if (open_q && offered && waited_q != '1) begin
+      waited_q <= waited_q + age_t'(1);
+    end
+  end
+
+  fv_wait_bound: assert property (@(posedge clk) !rst_n || !open_q || int'(waited_q) <= int'(need_q));
+
+  // ---------------------------------------------------------------------------
+  // Lemmas for induction
+  // ---------------------------------------------------------------------------
+  // Every counted cycle sent a beat, a beat is on the port unless the next one
+  // waits on the source, and the last beat carries TLAST.
+  age_t sent_q;
+  logic beats_agree;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else if (res_fire) begin
+      sent_q <= '0;
+    end else if (beat && open_q) begin
+      sent_q <= sent_q + age_t'(1);
+    end
+  end
+
+  assign beats_agree = !open_q
+                    || (taken_q <= need_q
+                        && need_q <= beat_t'(LIMIT)
+                        && data_q == (need_q != '0)
+                        && first_q == (sent_q == '0)
+                        && int'(waited_q) + int'(!axis_out_tvalid) <= int'(sent_q)
+                        && int'(sent_q) <= int'(need_q)
+                        && int'(sent_q) + int'(axis_out_tvalid) == int'(taken_q) + 1
+                        && (!axis_out_tvalid || axis_out_tlast == (int'(sent_q) == int'(need_q))));
+
+  fv_beats_agree: assert property (@(posedge clk) !rst_n || beats_agree);
+
+  // A packet of LIMIT data beats ends in the last cycle the bound allows
+  c_wait_peak: cover property (@(posedge clk)
+    rst_n && packet_done && need_q == beat_t'(LIMIT) && int'(waited_q) == LIMIT);
 `endif
 
   // ---------------------------------------------------------------------------
