@@ -2,13 +2,13 @@
 # ring_cq.sby : completion queues, exactly once and in order
 # =============================================================================
 
-# progress is a k-induction proof under a bounded environment (rings
-# running, room in every completion ring, no failed write, each write
-# handshake and each response at most one cycle late): a ring with a
-# complete record has its write issued at most 28 cycles after it became
-# ready, and at most 15 cycles plus the stalls seen at any latency up to
-# that. The prog_cover task reaches a wait of 27 cycles, so the bound is
-# tight.
+# progress is a k-induction proof with every input free within the rules of
+# the front end, the core and the write port: rings stop and restart, writes
+# fail, and the command, beats and responses stall at will. A ring whose
+# oldest record is complete has it written within BOUND = 26 counted cycles
+# (the port takes what is offered and returns an owed response) while the
+# ring runs with room at CQ_TAIL, restarting after its own failed write.
+# prog_cover reaches a wait of PEAK = 16 counted cycles.
 
 [tasks]
 prove
@@ -24,7 +24,7 @@ cover: depth 24
 progress: mode prove
 progress: depth 2
 prog_cover: mode cover
-prog_cover: depth 48
+prog_cover: depth 24
 
 [engines]
 prove: smtbmc bitwuzla
@@ -35,8 +35,8 @@ prog_cover: smtbmc yices
 [script]
 prove: read_slang -D FORMAL --top fv_ring_cq spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq.sv
 cover: read_slang -D FORMAL --top fv_ring_cq spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq.sv
-progress: read_slang -D FORMAL --top fv_ring_cq_progress spb_pkg.sv spb_ring_cq.sv fv_ring_cq_progress.sv
-prog_cover: read_slang -D FORMAL --top fv_ring_cq_progress spb_pkg.sv spb_ring_cq.sv fv_ring_cq_progress.sv
+progress: read_slang -D FORMAL --top fv_ring_cq_progress spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq_progress.sv
+prog_cover: read_slang -D FORMAL --top fv_ring_cq_progress spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq_progress.sv
 prove: prep -top fv_ring_cq
 cover: prep -top fv_ring_cq
 progress: prep -top fv_ring_cq_progress
