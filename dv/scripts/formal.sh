@@ -12,6 +12,8 @@ export TMPDIR=/tmp
 
 work=${FORMAL_DIR:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-600}
+parallel=${FORMAL_JOBS:-1}
+only=${FORMAL_ONLY:-}
 
 # -----------------------------------------------------------------------------
 # Checks, one per line: sby file and task
@@ -32,6 +34,7 @@ checks=(
   "inline_seq cover"
   "out_packet prove"
   "out_packet progress"
+  "out_packet prog_cover"
   "out_packet cover"
   "sorter     prove"
   "sorter     cover"
@@ -56,17 +59,57 @@ fi
 
 mkdir -p "$work"
 
+# -----------------------------------------------------------------------------
+# Known failures
+# -----------------------------------------------------------------------------
+# A listed check whose sby run ends FAIL with a failed assertion or unreached
+# cover that the expression matches is reported as KNOWN and does not fail
+# the run. Any other outcome of a listed check (time-out, error, undecided
+# induction, another message) fails as usual.
+known_file=dv/formal/known_failures.txt
+declare -A known_pattern=()
+declare -A known_reason=()
+known_line='^([a-z0-9_]+)[[:space:]]+([a-z0-9_]+)[[:space:]]+/(.+)/[[:space:]]+([^[:space:]].*)$'
+if [[ -f $known_file ]]; then
+  number=0
+  while IFS= read -r raw || [[ -n $raw ]]; do
+    number=$(( number + 1 ))
+    [[ -z ${raw//[[:space:]]/} || $raw == \#* ]] && continue
+    if [[ $raw =~ $known_line ]]; then
+      known_pattern["${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"]=${BASH_REMATCH[3]}
+      known_reason["${BASH_REMATCH[1]} ${BASH_REMATCH[2]}"]=${BASH_REMATCH[4]}
+    else
+      echo "formal: $known_file:$number: expected '<sby> <task>  /<message>/  <reason>'"
+      status=1
+    fi
+  done <"$known_file"
+fi
+for key in "${!known_pattern[@]}"; do
+  listed=0
+  for check in "${checks[@]}"; do
+    read -r name task <<<"$check"
+    [[ "$name $task" == "$key" ]] && listed=1
+  done
+  if [[ $listed -eq 0 ]]; then
+    echo "formal: $key is listed as a known failure but is not a check"
+    status=1
+  fi
+done
+
 # Option of the task from the configuration sby wrote for it
 task_option() {
   awk -v key="$2" '/^\[/ { section = $0; next }
                    section == "[options]" && $1 == key { print $2; exit }' "$1"
 }
 
-summary=()
-for check in "${checks[@]}"; do
-  read -r name task <<<"$check"
-  dir=$work/${name}_${task}
-  log=$work/${name}_${task}.log
+# -----------------------------------------------------------------------------
+# One check, its verdict line written next to its log
+# -----------------------------------------------------------------------------
+run_check() {
+  local name=$1 task=$2
+  local dir=$work/${name}_${task}
+  local log=$work/${name}_${task}.log
+  local start rc seconds verdict detail result mode depth engine failed
   start=$(date +%s)
 
   ( cd dv/formal && timeout "$limit" sby -f -d "$dir" "$name.sby" "$task" ) >"$log" 2>&1
@@ -79,13 +122,18 @@ for check in "${checks[@]}"; do
   mode=$(task_option "$dir/config.sby" mode 2>/dev/null)
   depth=$(task_option "$dir/config.sby" depth 2>/dev/null)
   engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$dir/config.sby" 2>/dev/null)
+  failed=$(grep -h "failed assertion\|unreached cover" "$log" | sed 's/.*summary: *//' | head -3)
 
   if [[ $rc -eq 124 ]]; then
     detail="timed out after ${limit} s"
   elif [[ $rc -ne 0 || $result != PASS ]]; then
     detail="sby ${result:-gave no status} (rc $rc), log $log"
-    failed=$(grep -h "failed assertion\|unreached cover" "$log" | sed 's/.*summary: *//' | head -3)
     [[ -n $failed ]] && detail="$detail; $(echo "$failed" | paste -sd';' -)"
+    if [[ -n ${known_pattern["$name $task"]+set} && $result == FAIL && -n $failed ]] \
+       && grep -Eq -- "${known_pattern["$name $task"]}" <<<"$failed"; then
+      verdict=KNOWN
+      detail="$detail; known failure: ${known_reason["$name $task"]}"
+    fi
   else
     case $mode in
       prove) verdict=PASS; detail="proved by k-induction, depth $depth" ;;
@@ -93,11 +141,58 @@ for check in "${checks[@]}"; do
       cover) verdict=PASS; detail="every cover reached within $depth steps" ;;
       *)     detail="unknown mode '$mode'" ;;
     esac
+    if [[ $verdict == PASS && -n ${known_pattern["$name $task"]+set} ]]; then
+      detail="$detail; listed as a known failure, remove its line"
+    fi
   fi
 
-  [[ $verdict == PASS ]] || status=1
-  line=$(printf '%-4s  %-20s  %-20s  %5d s  %s' "$verdict" "$name $task" "$engine" "$seconds" "$detail")
-  echo "formal: $line"
+  printf '%-5s  %-22s  %-20s  %5d s  %s\n' "$verdict" "$name $task" "$engine" "$seconds" "$detail" \
+    >"$work/${name}_${task}.verdict"
+}
+
+# -----------------------------------------------------------------------------
+# Checks, FORMAL_JOBS at a time
+# -----------------------------------------------------------------------------
+# FORMAL_ONLY, an extended regular expression on "<sby> <task>", runs part of
+# the list while a proof is worked on.
+selected=()
+for check in "${checks[@]}"; do
+  read -r name task <<<"$check"
+  if [[ -z $only ]] || grep -Eq -- "$only" <<<"$name $task"; then
+    selected+=("$name $task")
+  fi
+done
+
+for check in "${selected[@]}"; do
+  read -r name task <<<"$check"
+  rm -f "$work/${name}_${task}.verdict"
+  while [[ $(jobs -rp | wc -l) -ge $parallel ]]; do
+    wait -n
+  done
+  if [[ $parallel -gt 1 ]]; then
+    run_check "$name" "$task" &
+  else
+    run_check "$name" "$task"
+    echo "formal: $(cat "$work/${name}_${task}.verdict")"
+  fi
+done
+wait
+
+summary=()
+known=0
+for check in "${selected[@]}"; do
+  read -r name task <<<"$check"
+  if [[ -f $work/${name}_${task}.verdict ]]; then
+    line=$(cat "$work/${name}_${task}.verdict")
+  else
+    line=$(printf '%-5s  %-22s  gave no verdict' FAIL "$name $task")
+  fi
+  [[ $parallel -gt 1 ]] && echo "formal: $line"
+  case $line in
+    PASS*)  ;;
+    KNOWN*) known=$(( known + 1 )) ;;
+    *)      status=1 ;;
+  esac
   summary+=("$line")
 done
 
@@ -107,7 +202,7 @@ for line in "${summary[@]}"; do
   echo "  $line"
 done
 if [[ $status -eq 0 ]]; then
-  echo "formal: all ${#checks[@]} checks passed"
+  echo "formal: all ${#selected[@]} checks passed or known ($known known failures)"
 else
   echo "formal: FAILED"
 fi
