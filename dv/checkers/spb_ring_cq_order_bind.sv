@@ -25,5 +25,9 @@ bind spb_ring_cq spb_ring_cq_order_checker u_ring_cq_order_checker (
   .rec_err      (rec_err),
   .rec_written  (rec_written),
   .rec_ring     (rec_ring),
-  .rec_failed   (rec_failed)
+  .rec_failed   (rec_failed),
+  .cq_stopped   (cq_stopped),
+  .cq_mask      (cq_mask),
+  .cq_head      (cq_head),
+  .cq_tail      (cq_tail)
 );

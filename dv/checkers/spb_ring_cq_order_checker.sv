@@ -29,7 +29,12 @@ module spb_ring_cq_order_checker
   input logic                 rec_err,
   input logic                 rec_written,
   input logic [   RING_W-1:0] rec_ring,
-  input logic                 rec_failed
+  input logic                 rec_failed,
+
+  input logic [NUM_RINGS-1:0]                    cq_stopped,
+  input logic [NUM_RINGS-1:0][RING_LOG2_MAX-1:0] cq_mask,
+  input logic [NUM_RINGS-1:0][RING_LOG2_MAX-1:0] cq_head,
+  input logic [NUM_RINGS-1:0][RING_LOG2_MAX-1:0] cq_tail
 );
 
   // ---------------------------------------------------------------------------
@@ -196,6 +201,73 @@ module spb_ring_cq_order_checker
     a_record_wait :
     assert property (@(posedge clk) disable iff (!rst_n) clean_q[r] |-> wait_q[r] <= BASE + stalls_q[r])
     else $error("ring %0d record ready %0d cycles with %0d stalled", r, wait_q[r], stalls_q[r]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record written within the bound
+  // ---------------------------------------------------------------------------
+  // A ring whose oldest job is complete has its record written within
+  // WRITE_BOUND cycles in which the write port takes the command and beat
+  // offered and returns a response owed, counted while the ring runs with
+  // room at CQ_TAIL. The count starts again when the ring stops or is full,
+  // and at each record of the ring written or failed.
+  localparam int WRITE_BOUND = 26;
+
+  int unsigned          in_ring_q [NUM_RINGS];
+  int unsigned          open_q    [NUM_RINGS];
+  int unsigned          moved_q   [NUM_RINGS];
+  int unsigned          owed_q;
+  logic                 odd_q;
+  logic                 port_moves;
+  logic [NUM_RINGS-1:0] eligible;
+
+  assign port_moves = (!rec_cmd_valid || rec_cmd_ready) && (!rec_valid || rec_ready) && (owed_q == 0 || rec_done);
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      eligible[r] = !cq_stopped[r] && ((cq_tail[r] + 1'b1) & cq_mask[r]) != (cq_head[r] & cq_mask[r]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        in_ring_q[r] <= 0;
+        open_q[r]    <= 0;
+        moved_q[r]   <= 0;
+      end
+      owed_q <= 0;
+      odd_q  <= 1'b0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        logic push;
+        logic done;
+        logic left;
+        logic ended;
+        push  = acc_push && acc_ring == RING_W'(unsigned'(r));
+        done  = cpl_valid && cpl.ring == RING_W'(unsigned'(r));
+        left  = rec_written && rec_ring == RING_W'(unsigned'(r));
+        ended = (rec_written || rec_failed) && rec_ring == RING_W'(unsigned'(r));
+        in_ring_q[r] <= in_ring_q[r] + (push ? 1 : 0) - (left ? 1 : 0);
+        open_q[r]    <= open_q[r] + (push ? 1 : 0) - (done ? 1 : 0);
+        if (in_ring_q[r] == open_q[r] || !eligible[r] || ended) begin
+          moved_q[r] <= 0;
+        end else if (port_moves) begin
+          moved_q[r] <= moved_q[r] + 1;
+        end
+      end
+      if (rec_valid && rec_ready) begin
+        odd_q <= !odd_q;
+      end
+      owed_q <= owed_q + ((rec_valid && rec_ready && odd_q) ? 1 : 0) - (rec_done ? 1 : 0);
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_written
+    a_record_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_ring_q[r] != open_q[r] && eligible[r] |-> moved_q[r] < WRITE_BOUND)
+    else $error("ring %0d record complete for %0d cycles of a moving write port", r, moved_q[r]);
   end
 
   // ---------------------------------------------------------------------------
