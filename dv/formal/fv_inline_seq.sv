@@ -2,14 +2,17 @@
 // fv_inline_seq.sv : Inline jobs reach the core once, in order
 // =============================================================================
 
-// Every input is free. One job, accepted at a push chosen by the solver, is
-// followed from acceptance to its handshake with the core.
+// Every input is free, except for the rules of the progress bound. One job,
+// accepted at a push chosen by the solver, is followed from acceptance to its
+// handshake with the core.
 module fv_inline_seq
   import spb_pkg::*;
 #(
-  parameter int JOB_DEPTH = 2,
-  parameter int ERASED_W  = 3,
-  parameter int LIMIT     = 12
+  parameter int JOB_DEPTH   = 2,
+  parameter int ERASED_W    = 3,
+  parameter int BURST_BEATS = 2,
+  parameter int RR_BEATS    = 2,
+  parameter int BOUND       = 11
 ) (
   input  logic                                clk,
   input  logic                                fe_job_valid,
@@ -315,52 +318,128 @@ module fv_inline_seq
 
 `ifdef PROGRESS
   // ---------------------------------------------------------------------------
-  // Progress within a bound
+  // Front end and rate recovery
   // ---------------------------------------------------------------------------
-  // With every port ready, no abort and bursts of one or two beats, the
-  // tracked job is issued at most LIMIT cycles after its acceptance.
-  logic [4:0] age_q;
+  // A job comes from the front end once its burst has ended, with 1 to
+  // BURST_BEATS beats in the burst buffer unless it failed, and names at most
+  // as many LLRs as those beats hold. Rate recovery
+  // runs one job at a time. It returns 1 to RR_BEATS beats of combined LLRs,
+  // the last one no earlier than the last transmitted beat, and then ends the
+  // job with rr_done. Every other input is free, so aborts, failed jobs,
+  // length errors and stalls on every port come at any time.
+  logic       rr_job_fire;
+  logic       rr_tx_fire;
+  logic       rr_llr_fire;
+  logic       rr_done_fire;
+  logic       rr_active_q;
+  logic       rr_tx_done_q;
+  logic       rr_llr_done_q;
+  logic [1:0] rr_beats_q;
+  logic       rr_llr_owed;
+  logic       rr_done_owed;
+
+  assign rr_job_fire  = rr_job_valid && rr_job_ready;
+  assign rr_tx_fire   = rr_tx_valid && rr_tx_ready;
+  assign rr_llr_fire  = rr_llr_valid && rr_llr_ready;
+  assign rr_done_fire = rr_done_valid && rr_done_ready;
+  assign rr_llr_owed  = rr_active_q && !rr_llr_done_q;
+  assign rr_done_owed = rr_active_q && rr_llr_done_q && rr_tx_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_q <= '0;
-    end else if (track_push) begin
-      age_q <= '0;
-    end else if (tracked_q && !issued_q && age_q != '1) begin
-      age_q <= age_q + 5'd1;
-    end
-  end
-
-  m_ports_ready: assume property (@(posedge clk)
-    core_job_ready && core_llr_ready && sj_ready && !sj_busy && rr_job_ready && rr_tx_ready && buf_valid);
-
-  m_no_abort: assume property (@(posedge clk) !abort_valid && !rr_done_valid);
-
-  m_short_burst: assume property (@(posedge clk)
-    !fe_job_valid || (fe_job_llrs != '0 && fe_job_llrs <= LLR_CNT_W'(2 * LLRS_PER_BEAT)));
-
-  fv_age_bound: assert property (@(posedge clk) !rst_n || !tracked_q || issued_q || age_q < 5'(LIMIT));
-
-  // Lemmas: queued bursts are short, and a readout runs only in the state
-  // that started it.
-  logic bursts_short;
-  logic readout_placed;
-
-  always_comb begin
-    bursts_short = !u_dut.tx_active_q || (u_dut.tx_final_q <= 'd1 && u_dut.tx_count_q <= u_dut.tx_final_q);
-    for (int i = 0; i < JOB_DEPTH; i++) begin
-      if (count_t'(unsigned'(i)) < in_queue_q) begin
-        bursts_short = bursts_short && u_dut.queue_q[QW'(u_dut.q_rd_q + QW'(unsigned'(i)))].llrs != '0
-                    && u_dut.queue_q[QW'(u_dut.q_rd_q + QW'(unsigned'(i)))].llrs <= LLR_CNT_W'(2 * LLRS_PER_BEAT);
+      rr_active_q   <= 1'b0;
+      rr_tx_done_q  <= 1'b0;
+      rr_llr_done_q <= 1'b0;
+      rr_beats_q    <= '0;
+    end else if (rr_job_fire) begin
+      rr_active_q   <= 1'b1;
+      rr_tx_done_q  <= 1'b0;
+      rr_llr_done_q <= 1'b0;
+      rr_beats_q    <= '0;
+    end else begin
+      if (rr_done_fire) begin
+        rr_active_q <= 1'b0;
+      end
+      if (rr_tx_fire && rr_tx_last) begin
+        rr_tx_done_q <= 1'b1;
+      end
+      if (rr_llr_fire) begin
+        rr_beats_q <= rr_beats_q + 2'd1;
+        if (rr_llr_last) begin
+          rr_llr_done_q <= 1'b1;
+        end
       end
     end
-    readout_placed = (u_dut.state_q == H_DRAIN) == (u_dut.tx_active_q && u_dut.tx_drain_q)
-                  && (!u_dut.tx_active_q || u_dut.tx_drain_q || u_dut.state_q == H_ISSUE);
   end
 
-  fv_bursts_short: assert property (@(posedge clk) !rst_n || bursts_short);
+  m_rr_one_job: assume property (@(posedge clk) !rst_n || !rr_job_ready || !rr_active_q);
 
-  fv_readout_placed: assert property (@(posedge clk) !rst_n || readout_placed);
+  m_rr_llr_owed: assume property (@(posedge clk) !rst_n || !rr_llr_valid || rr_llr_owed);
+
+  m_rr_llr_last: assume property (@(posedge clk)
+    !rst_n || !rr_llr_valid || rr_llr_last || int'(rr_beats_q) < RR_BEATS - 1);
+
+  m_rr_llr_after_tx: assume property (@(posedge clk)
+    !rst_n || !rr_llr_valid || !rr_llr_last || rr_tx_done_q || (rr_tx_fire && rr_tx_last));
+
+  m_rr_done_owed: assume property (@(posedge clk) !rst_n || !rr_done_valid || rr_done_owed);
+
+  m_burst_stored: assume property (@(posedge clk) !fe_job_valid || fe_job_has_data == !fe_job_fail);
+
+  m_short_burst: assume property (@(posedge clk)
+    !fe_job_valid || ((fe_job_fail || fe_job_llrs != '0) && fe_job_llrs <= LLR_CNT_W'(BURST_BEATS * LLRS_PER_BEAT)));
+
+  // ---------------------------------------------------------------------------
+  // Progress within a bound
+  // ---------------------------------------------------------------------------
+  // A cycle counts when every port the sequencer waits on moves: each valid
+  // it drives is taken, the burst buffer offers a beat while one of an
+  // accepted burst is unread, rate recovery offers its owed beat or end, a
+  // rate recovery job waits only on the job before it, and no HARQ stream is
+  // busy. The tracked job is issued within BOUND counted cycles of its
+  // acceptance.
+  localparam int BUF_W = $clog2(JOB_DEPTH * BURST_BEATS + 1) + 1;
+
+  logic [BUF_W-1:0] buf_owed_q;
+  logic [BUF_W-1:0] burst_beats;
+  logic             offered;
+  logic [5:0]       waited_q;
+
+  assign burst_beats = !fe_job_has_data ? '0
+                     : BUF_W'((fe_job_llrs + LLR_CNT_W'(LLRS_PER_BEAT - 1)) >> $clog2(LLRS_PER_BEAT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_owed_q <= '0;
+    end else begin
+      buf_owed_q <= buf_owed_q + (acc_push ? burst_beats : '0) - BUF_W'(buf_valid && buf_ready && buf_owed_q != '0);
+    end
+  end
+
+  assign offered = (!core_job_valid || core_job_ready)
+                && (!core_llr_valid || core_llr_ready)
+                && (!sj_valid || sj_ready) && !sj_busy
+                && (!rr_job_valid || rr_job_ready || rr_active_q)
+                && (!rr_tx_valid || rr_tx_ready)
+                && (buf_owed_q == '0 || buf_valid)
+                && (!rr_llr_owed || rr_llr_valid)
+                && (!rr_done_owed || rr_done_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else if (track_push) begin
+      waited_q <= '0;
+    end else if (tracked_q && !issued_q && offered && waited_q != '1) begin
+      waited_q <= waited_q + 6'd1;
+    end
+  end
+
+  fv_wait_bound: assert property (@(posedge clk) !rst_n || !tracked_q || issued_q || int'(waited_q) < BOUND);
+
+  // The tracked job waits BOUND - 1 counted cycles
+  c_wait_peak: cover property (@(posedge clk)
+    rst_n && tracked_q && !issued_q && int'(waited_q) == BOUND - 1);
 `endif
 
   // ---------------------------------------------------------------------------
