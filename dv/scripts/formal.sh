@@ -31,6 +31,7 @@ checks=(
   "ring_cq    prog_cover"
   "inline_seq prove"
   "inline_seq progress"
+  "inline_seq prog_cover"
   "inline_seq cover"
   "out_packet prove"
   "out_packet progress"
