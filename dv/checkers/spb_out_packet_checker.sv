@@ -99,6 +99,38 @@ module spb_out_packet_checker
   else $error("packet idle for no reason: %0d cycles, %0d beats, %0d stalls", age_q, beats_q, stalls_q);
 
   // ---------------------------------------------------------------------------
+  // Packet end within the bound
+  // ---------------------------------------------------------------------------
+  // A cycle counts when the sink takes a valid beat or has none offered, and
+  // the information bits are offered while a beat of them is owed. The last
+  // beat leaves by the counted cycle after the data beats of its result.
+  int unsigned need_q;
+  int unsigned taken_q;
+  int unsigned moved_q;
+  logic        offered;
+
+  assign offered = (!axis_out_tvalid || axis_out_tready) && (taken_q >= need_q || out_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_q  <= 0;
+      taken_q <= 0;
+      moved_q <= 0;
+    end else if (res_fire) begin
+      need_q  <= has_data ? (int'(header.info_bits) + AXIS_DW - 1) >> $clog2(AXIS_DW) : 0;
+      taken_q <= 0;
+      moved_q <= 0;
+    end else if (open_q) begin
+      taken_q <= taken_q + 32'(out_fire);
+      moved_q <= moved_q + 32'(offered);
+    end
+  end
+
+  a_packet_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q |-> moved_q <= need_q)
+  else $error("packet open for %0d cycles of a moving sink and source, %0d data beats", moved_q, need_q);
+
+  // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
   c_back_to_back :
