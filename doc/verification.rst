@@ -174,7 +174,8 @@ The invariants of the statement of work and their checks are listed below.
      - The scoreboard fails on a record or packet with no job outstanding and on any
        job left at the end, and ACCEPTED and COMPLETED are compared. soak runs 150
        (Offload) and 100 (Inline) frames with commits, and soak_bad 100. ring_cq.sby,
-       inline_seq.sby and out_packet.sby prove it at small sizes in make formal
+       inline_seq.sby and out_packet.sby prove it at small sizes in make formal, and
+       bound the wait of a job under stalls, aborts and errors (Section 7.1)
      - passes
 
 4. Units
@@ -475,7 +476,9 @@ README, Measured Results.
        queue is a known miss)
      - partly
    * - make formal at small sizes
-     - 20 checks pass at small sizes, the progress bounds under bounded environments
+     - 22 checks pass at small sizes. The progress bounds leave stalls, aborts and
+       errors free (Section 7.1), and the Inline issue bound is a bounded proof to
+       depth 24
      - passes
    * - 30 mutants
      - 24 caught, 6 proved equivalent, none waived
@@ -504,3 +507,54 @@ README, Measured Results.
      - make xcheck on 28 units, which hold every block of both tops; the glue was not
        started from X
      - partly
+
+7.1 Progress Bounds
+-------------------
+
+Three checks of make formal bound the wait of a request in counted cycles, which are
+the cycles in which the environment offers what the unit waits on. Aborts, error
+responses and backpressure are otherwise free, within the rules of the surrounding
+units, so a hang within the reach of a check fails it. The bounds, the counted cycles
+and the rules assumed are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 30 30
+
+   * - Check
+     - Bound
+     - Counted cycle
+     - Rules and sizes
+   * - ring_cq progress (k-induction, depth 2)
+     - A ring whose oldest job is complete has its record written within 26 counted
+       cycles. prog_cover reaches 16
+     - The write port takes the command and the beat offered and returns an owed
+       response. The count starts again while the ring is stopped or has no room at
+       CQ_TAIL, and when a record of the ring is written or its write fails
+     - Jobs are accepted only with room in their ring, completions name an open job,
+       and a response follows a record sent. Full sizes: four rings, 16 jobs each,
+       four writes in flight
+   * - out_packet progress (k-induction, depth 3)
+     - The last beat of a packet leaves within D + 1 counted cycles of its result,
+       for D data beats. prog_cover reaches the bound
+     - The sink takes a valid beat or has none offered, and the information bits are
+       offered while a beat of them is owed
+     - A result with data has 1 to 4 beats of information bits, one per 64 bits, with
+       out_last on the last, offered only for the open result
+   * - inline_seq progress (bounded, depth 24)
+     - A job reaches the core within 11 counted cycles of its acceptance. prog_cover
+       reaches 10
+     - Every valid the sequencer drives is taken, the burst buffer offers a beat while
+       one of an accepted burst is unread, rate recovery offers its owed beat or end,
+       a rate recovery job waits only on the job before it, and no HARQ stream is busy
+     - A job comes once its burst has ended, with its beats stored unless it failed.
+       Rate recovery runs one job at a time and returns its last LLR beat after the
+       last transmitted beat. JOB_DEPTH = 2, bursts of at most two beats, and at most
+       two LLR beats a job
+
+The inline_seq check is bounded because k-induction does not close without lemmas on
+the sequencer state under aborts, so only waits that end within the first 24 cycles
+after reset are checked. The ring_cq and out_packet bounds are asserted again in the completion order
+checker and the output packet checker, where the out_packet bound applies to packets
+of any length. The inline_seq bound holds only at the sizes of its proof, so its
+checker keeps the issue bound for windows with every port ready.
