@@ -478,7 +478,7 @@ README, Measured Results.
    * - make formal at small sizes
      - 22 checks pass at small sizes. The progress bounds leave stalls, aborts and
        errors free (Section 7.1), and the Inline issue bound is a bounded proof to
-       depth 24
+       depth 22
      - passes
    * - 30 mutants
      - 24 caught, 6 proved equivalent, none waived
@@ -541,7 +541,7 @@ and the rules assumed are listed below.
        offered while a beat of them is owed
      - A result with data has 1 to 4 beats of information bits, one per 64 bits, with
        out_last on the last, offered only for the open result
-   * - inline_seq progress (bounded, depth 24)
+   * - inline_seq progress (bounded, depth 22)
      - A job reaches the core within 11 counted cycles of its acceptance. prog_cover
        reaches 10
      - Every valid the sequencer drives is taken, the burst buffer offers a beat while
@@ -553,7 +553,7 @@ and the rules assumed are listed below.
        two LLR beats a job
 
 The inline_seq check is bounded because k-induction does not close without lemmas on
-the sequencer state under aborts, so only waits that end within the first 24 cycles
+the sequencer state under aborts, so only waits that end within the first 22 cycles
 after reset are checked. The ring_cq and out_packet bounds are asserted again in the completion order
 checker and the output packet checker, where the out_packet bound applies to packets
 of any length. The inline_seq bound holds only at the sizes of its proof, so its

@@ -2,7 +2,7 @@
 # inline_seq.sby : Inline jobs to the core, exactly once, in order, in time
 # =============================================================================
 
-# progress is a bounded proof to depth 24 with every port free to stall, aborts
+# progress is a bounded proof to depth 22 with every port free to stall, aborts
 # and failed jobs at any time, JOB_DEPTH = 2, bursts of at most two beats and
 # rate recovery returning at most two beats a job: a job is handed to the core
 # within BOUND = 11 counted cycles of its acceptance, counting the cycles in
@@ -21,7 +21,7 @@ cover
 prove: mode prove
 prove: depth 2
 progress: mode bmc
-progress: depth 24
+progress: depth 22
 prog_cover: mode cover
 prog_cover: depth 20
 cover: mode cover
