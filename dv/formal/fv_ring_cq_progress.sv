@@ -4,9 +4,9 @@
 
 // Every input is free except for the rules the ring front end, the decoder
 // core and the write port keep. Rings stop and restart, writes fail and the
-// write port stalls at will. A ring whose oldest record is complete has it
-// written within BOUND cycles in which the ring runs, has room for that
-// record, and the write port holds no handshake or response back.
+// write port stalls at will. A ring whose oldest record is complete, and
+// which keeps running with room for it, has it written within BOUND cycles
+// in which the write port holds no handshake or response back.
 module fv_ring_cq_progress
   import spb_pkg::*;
 #(
