@@ -162,10 +162,10 @@ The findings and their status are listed below.
      - The permutation multiplies with a polynomial multiplier, the coefficient's powers of x formed once per message, and divides with the coefficient inverse. The log and antilog tables of the profile's polynomial are built by the former and give the inverses (Microarchitecture, Section 2.7). The reduction is one package function shared with the table build and spb_gf_mul.
      - gf_perm_exhaustive (every symbol against every nonzero coefficient for all 6 GF(64) and 16 GF(256) primitive polynomials, multiplies and divides mixed, against the model), gf_tables_all and gf_tables_backpressure (every inverse, RAMs without held read data), model_vs_galois.
    * - R29
-     - The second job of a sequence is taken into the block's input buffer (the burst buffer in Inline, the LLR read buffer in Offload) while the former still stages the first frame. The former takes the second frame only after the first frame's input and stages it at its lanes' rate, which takes 573 cycles for the test code at n_m = 16. The first frame meanwhile enters slot 0 and issues alone, with slot 1 empty.
+     - The block takes the second job's whole input ahead of the former. In Inline its burst waits in the burst buffer while the former still stages the first frame. In Offload it is read as soon as the first frame's input has passed to the former, into the LLR read buffer. The former takes the second frame only after the first frame's input and stages it at its lanes' rate, which takes 573 cycles for the test code at n_m = 16, while the first frame issues alone with slot 1 empty.
      - target miss
-     - Open. The code-change count charges the first job until its own first edge and the second job from then on, so the second job's figure is its staging after that edge and the 65 cycles from its slot entry to its first edge, less the cycles in which the first frame takes an edge. Staging the two frames side by side in the eight lanes would hold the first frame back until both are staged, and reading the second job's input later (Offload) would start its count later. The array would take its first edges no sooner in either case, so neither was adopted. A second former with its own input stream would have the second frame staged when the first enters its slot.
-     - code_switch_behind_gf256_inline, where the second job's input is in at cycle 21,661, the GF(256) frame enters slot 0 at 22,647 and takes its first edge at 22,713, and the test-code frame enters slot 1 at 23,203 and takes its first edge at 23,268, so 395 of the 555 cycles charged to it have no edge (known failure, with code_switch_behind_gf256_offload, code_switch_random_offload, code_switch_random_inline and code_switch_fragment_inline). In dec_core_code_switch_long, whose testbench offers the LLRs at the former's rate, the same change stages the test-code frame from cycle 1,092 to 1,665 behind a GF(256) frame staged at 1,121, takes its last LLR beat at 1,632 and measures 29 idle cycles with a slot empty.
+     - Open. The code-change count charges the first job until its own first edge and the second job from then on, or from its input if that is later, so the second job's figure is its staging after that point and the 65 cycles from its slot entry to its first edge, less the cycles in which the first frame takes an edge. Staging the two frames side by side in the eight lanes would hold the first frame back until both are staged, and reading the last LLRs of each input only once the rest has left the read buffer (Offload) would start the count later. The array would take its first edges no sooner in either case, so neither was adopted. A trial of the second passed the count but moved both frames' first edges later, because every input then waits one memory latency at its end. A second former with its own input stream would have the second frame staged when the first enters its slot.
+     - code_switch_behind_gf256_inline, where the second job's input is in at cycle 21,661, the GF(256) frame enters slot 0 at 22,647 and takes its first edge at 22,713, and the test-code frame enters slot 1 at 23,203 and takes its first edge at 23,268, so 395 of the 555 cycles charged to it have no edge. code_switch_behind_gf256_offload measures 420, with the second job's input in at cycle 22,955, 183 cycles after the GF(256) frame's first edge. Both are known failures, with code_switch_random_offload, code_switch_random_inline and code_switch_fragment_inline. In dec_core_code_switch_long, whose testbench offers the LLRs at the former's rate, the same change stages the test-code frame from cycle 1,092 to 1,665 behind a GF(256) frame staged at 1,121, takes its last LLR beat at 1,632 and measures 29 idle cycles with a slot empty.
 
 2. Open Points
 ==============
@@ -184,14 +184,15 @@ tests at the tops count every idle cycle in which a decoding slot is empty while
 whose input is in waits (Verification, Section 5). Under that count every change of the
 five tests measures 0 but two kinds. The second job of a sequence stages only after the
 first, because one former stages one frame at a time, so its staging runs while slot 1
-is empty (R29, 395 cycles in code_switch_behind_gf256 on both builds, 519 and 382 in
-code_switch_random, 2,306 in code_switch_fragment_inline). The decoder core counts 29
-cycles for the same change when its LLRs arrive at the former's rate, so the difference
-is the time in which the block holds the second job's whole input ahead of the former. A
-frame whose channel group does not fit beside a pair that fits stages only after a frame
-of the pair ends (R25, 474 cycles in code_switch_random_inline). The five tests are
-known failures with these figures. A second former, or a message memory of 40 pages for
-R25, was not designed.
+is empty (R29, 395 cycles in code_switch_behind_gf256_inline, 420 in
+code_switch_behind_gf256_offload, 521 in code_switch_random_offload, 382 in
+code_switch_random_inline and 2,306 in code_switch_fragment_inline). The decoder core
+counts 29 cycles for the same change when its LLRs arrive at the former's rate
+(dec_core_code_switch_long), so the difference is the time in which the block holds the
+second job's whole input ahead of the former. A frame whose channel group does not fit
+beside a pair that fits stages only after a frame of the pair ends (R25, 474 cycles in
+code_switch_random_inline). The five tests are known failures with these figures. A
+second former, or a message memory of 40 pages for R25, was not designed.
 
 Frames finish out of job order, so the free pages can be split into short runs. A frame
 maps its pages through the page table and stages as soon as the free pages number at

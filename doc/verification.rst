@@ -306,9 +306,10 @@ The four targets of the statement of work are given below with their limits.
        in make test, code_switch_random_inline and code_switch_fragment_inline in make
        measure
      - At most 20 cycles in the core and 12 behind free pages split into short runs. At
-       the tops 0 at every change but the change to the second job (395, 519, 382 and
-       2,306 cycles) and one change behind two 16-page frames in code_switch_random_inline
-       (474 cycles)
+       the tops 0 at every change but the change to the second job (395 Inline and 420
+       Offload behind the GF(256) frame, 521 and 382 in the random sequences, 2,306 in
+       code_switch_fragment_inline) and one change behind two 16-page frames in
+       code_switch_random_inline (474 cycles)
      - listed miss. The five top-level code_switch tests count every idle cycle with a slot
        empty (below) and are known failures
    * - 10,000 frames with random commits every 20 to 80 frames, none lost, duplicated or
