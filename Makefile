@@ -70,10 +70,11 @@ SIM_FLAGS := -Wno-fatal --assert --x-initial unique --x-assign unique -O2 \
              --output-groups 0 -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb/common
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt \
              dv/coverage/spb_cov_dump.sv dv/coverage/spb_cov_dump.cpp
-TB_OPT    := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
-# The tops compile at -O1 and their one-time construction code without
-# optimization, because gcc takes many times longer at -O2 on the large models.
-TOP_OPT   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Every model compiles at -O1 and its one-time construction code without
+# optimization. On the FB unit testbench -O2 took 75% more CPU time to build
+# and its tests ran slower, and gcc takes many times longer at -O2 on the tops.
+TB_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TOP_OPT   ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 cov_flags = $(if $(filter 1,$(COVERAGE)),$(COV_FLAGS) +define+SPB_COV_TOP=$(1))
 
