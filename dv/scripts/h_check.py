@@ -32,6 +32,24 @@ def unpack(text, count):
     return bits[:count]
 
 
+def syndromes_of(prof, symbols):
+    """H.c over GF(2^m) of every word (one a row), products and sums by galois.
+
+    The field runs in galois's python-calculate mode and multiplies only the
+    edges of H, because compiling the field and a matrix product with numba
+    took about 7 s of CPU time in every test that checks a word.
+    """
+    import galois
+
+    GF = galois.GF(2 ** prof["m"], irreducible_poly=prof["poly"], compile="python-calculate")
+    rows = [row for row in prof["rows"] if row]
+    columns = [column for row in rows for column, _ in row]
+    coefficients = GF([coefficient for row in rows for _, coefficient in row])
+    starts = np.cumsum([0] + [len(row) for row in rows[:-1]])
+    products = GF(symbols[:, columns]) * coefficients
+    return np.array(np.add.reduceat(products, starts, axis=1))
+
+
 def read_words(path):
     """Words of the list, grouped by profile name."""
     words = {}
@@ -81,15 +99,12 @@ def main(argv=None):
         except (OSError, ValueError) as error:
             return fail(f"profile {name}: {error}")
 
-        # Syndromes over GF(2^m) with galois, one row per word
-        GF = spb_code.gf(prof)
         for word in group:
             if word["symbols"].size != prof["n"]:
                 return fail(f"line {word['line']}: {word['symbols'].size} symbols, profile {name} has N = {prof['n']}")
             if word["symbols"].max(initial=0) >= prof["q"]:
                 return fail(f"line {word['line']}: a symbol is outside GF(2^{prof['m']})")
-        words = GF(np.stack([word["symbols"] for word in group]))
-        syndromes = np.array(words @ spb_code.to_H(prof).T)
+        syndromes = syndromes_of(prof, np.stack([word["symbols"] for word in group]))
 
         m, kcols = prof["m"], prof["k"]
         for word, syndrome in zip(group, syndromes):
