@@ -189,31 +189,49 @@ decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
 
 The step times of `.ci/run` below are estimates. A clean-clone run on 8 cores shared
 with other test runs measured lint 78 s, elab 336 s and make test 3,126 s (Measured
-Results), which leaves the estimates unconfirmed on a free machine. The test step was estimated by replaying make test's scheduling (build slots,
-workers and the longest-first order of dv/scripts/run_tests.py) over the seconds of
-dv/tests/test_seconds.txt, with the cores shared evenly between running jobs. A top
-model took 877 s of CPU time to build (spb_offload with coverage, measured with
-`time`), and a unit testbench was taken at 250 s on average (fb_unit at 1,000 s, from its
-687 s build with two jobs on a loaded machine), the value
-at which the same replay of the test list before the moves gives the 2,552 s of the
-last clean run on 8 cores (the replay gives 2,532 s). The other steps are scaled from
-that run (lint 131 s, elab 399 s, formal 326 s, mutants 371 s, mutant proofs 315 s) and
-from the CPU time of make lint on this tree (162 s). Package installation is left out,
-and so are tests added to the test list after these figures.
+Results), before the unit testbenches moved to -O1, which leaves the estimates
+unconfirmed. The test step was estimated by replaying make test's scheduling (build
+slots, workers and the longest-first order of dv/scripts/run_tests.py) over the seconds
+of dv/tests/test_seconds.txt, with the cores shared evenly between running jobs. The
+builds were measured in CPU time (user and system, with GNU time around the make rule
+of each model) on a machine loaded far beyond its 8 cores. spb_offload with coverage
+took 911 s, a figure also used for the other three top models, and the 22 unit
+testbench models took 2,589 s together (dec_core 818 s, fb_unit 391 s). A test without
+a line in test_seconds.txt is counted at the seconds of the same test on the coverage
+build (the topm tests), of throughput_testcode_offload (the other two throughput tests
+of the Offload top) or at the median. The other steps are scaled from the last clean run
+(lint 131 s, elab 399 s, formal 326 s, mutants 371 s, mutant proofs 315 s) and from the
+CPU time of make lint on this tree (162 s). Package installation is left out.
 
 | Step | 8 cores, 8 test workers (estimate) | 2 cores, 2 test workers (estimate) |
 | --- | --- | --- |
 | lint | 70 s | 90 s |
 | elab | 200 s | 220 s |
-| test | 2,050 s | 8,050 s |
+| test | 1,600 s | 6,400 s |
 | coverage | 7 s | 7 s |
 | formal, mutants and mutant proofs side by side | 460 s | 1,700 s |
-| total | 2,790 s (46 min) | 10,070 s (168 min) |
+| total | 2,337 s (39 min) | 8,417 s (140 min) |
 
 Neither aim of the requirements and CI is met by these estimates (half an hour on 8
-cores, 100 minutes on 2). The test step is bound by CPU time: the four top models (two
-with coverage, two on the RAM macro models) take about 3,500 s of CPU time to build, the
-unit testbenches about 5,800 s, and the tests about 6,300 s.
+cores, 100 minutes on 2). The test step is bound by CPU time: about 6,200 s to build
+the models, 3,644 s of it for the four tops, and about 6,300 s to run the tests. The
+same replay with the earlier build figures (877 s per top model, and 250 s per unit
+testbench and 1,000 s for fb_unit at -O2) gives 2,040 s and 8,156 s for the test step.
+The unit testbenches compile at -O1 with their construction code at -O0, as the tops
+do, because -O2 costs far more to build and gains little or nothing in the tests. The
+table below gives three models measured both ways and one long test of each, in CPU
+seconds.
+
+| Model | Build at -O2 | Build at -O1 | Test | Test at -O2 | Test at -O1 |
+| --- | --- | --- | --- | --- | --- |
+| fb_unit | 677 s | 391 s | fb_unit_mix | 17.5 s | 12.5 s |
+| ecn | 263 s | 142 s | ecn_cfg_mix | 16.7 s | 16.7 s |
+| profile_mgr | 131 s | 86 s | pm_random_a | 8.8 s | 9.9 s |
+
+The H check computes the syndromes in galois's python-calculate mode over the edges of H,
+because galois's default mode compiles the field and the matrix product with numba in
+every test. It took 4.1 s of CPU time instead of 9.9 s on the five frames of
+e2e_testcode_offload.
 
 ## Measured Results
 
@@ -485,6 +503,6 @@ with their failure messages and do not fail `make test`.
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
 | Formal bounds at small settings | The completion-queue progress bound (a ready record's write issued within 28 cycles, or 15 plus stalls) is proved with write responses at most one cycle late (simulation checks the stall-based form at any latency); the sorter saturation proof runs at GF(64) with n_m = 8. The bounded progress proofs of inline_seq, out_packet and ring_cq assume ports that never stall (every port ready, no abort, a sink always ready, room in every ring with no failed write), so they bound the latency of a pipeline without stalls, not freedom from hangs. |
-| CI over its aims | The last run on a clean clone took 3,126 s for make test alone on 8 cores shared with other test runs, and the replay of the recorded test seconds gives about 46 minutes for the whole run on 8 free cores and 168 minutes on 2 (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. make test is bound by CPU time: the top models take about 900 s of CPU time each to build and simulate at a few hundred cycles per second, so the top-level tests dominate. Not done yet: taking the six tests on the RAM macro models and their two top builds out of make test, a compile cache for the mutant builds, and a faster top simulation. |
+| CI over its aims | The replay of the recorded test seconds over the measured build times gives about 39 minutes for the whole run on 8 free cores and 140 minutes on 2 (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. No clean-clone run has been made since the unit testbenches moved to -O1. make test is bound by CPU time: the four top models take about 900 s of CPU time each to build, and the top-level tests run at a few hundred cycles per second. About half of the simulator's CPU time goes to the check engines of the eight FB units, which are evaluated in every cycle, idle or not (perf on reg_reset_values_offload and e2e_testcode_offload). Not done yet: building the tops once with the RAM macro models and coverage (two top builds less, a test step of about 1,370 s on 8 cores and 5,490 s on 2 in the same replay), sharing the FB unit model between the builds, and shorter feature tests in make test. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
 | Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers, the environment of the two completion-queue proofs, the read and write round-robin picks of spb_dma, and the port list of spb_offload_seq with that of spb_offload_stream, which it passes through. |
