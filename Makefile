@@ -71,10 +71,10 @@ SIM_FLAGS := -Wno-fatal --assert --x-initial unique --x-assign unique -O2 \
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt \
              dv/coverage/spb_cov_dump.sv dv/coverage/spb_cov_dump.cpp
 # Every model compiles at -O1 and its one-time construction code without
-# optimization. On the FB unit testbench -O2 took 75% more CPU time to build
-# and its tests ran slower, and gcc takes many times longer at -O2 on the tops.
-TB_OPT    ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-TOP_OPT   ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# optimization. The FB unit testbench took about 70% more CPU time to build at
+# -O2 and ran no faster, and gcc takes many times longer at -O2 on the tops.
+TB_OPT    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TOP_OPT   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 cov_flags = $(if $(filter 1,$(COVERAGE)),$(COV_FLAGS) +define+SPB_COV_TOP=$(1))
 
