@@ -56,13 +56,22 @@ package spb_cn_pkg;
     logic [FB_INDEX_W-1:0]  index;
   } spb_fb_msg_id_t;
 
-  // Each row in flight owns a fixed region of FB_MARKS words in every bank of
-  // the message store, addressed by row and index
+  // Row records and done marks
   localparam int FB_ROW_W = $clog2(FB_ROWS);
   localparam int FB_KINDS = 4;
   localparam int FB_MARKS = 1 << FB_INDEX_W;
-  localparam int FB_ADDR_W = FB_ROW_W + FB_INDEX_W;
-  localparam int FB_DEPTH = FB_ROWS * FB_MARKS;
+
+  // Message store slots, one per edge in flight
+  localparam int FB_SLOTS = FB_TAGS;
+  localparam int FB_SLOT_W = $clog2(FB_SLOTS);
+
+  // Message store words: entries 0 to 15 and comp in the low word, entries 16
+  // to 31 in the high word, which only n_m above 16 uses
+  localparam int FB_NM_NARROW = 16;
+  localparam int FB_WORD_W = FB_NM_NARROW * ENTRY_W + COST_W;
+  localparam int FB_HIGH_W = MSG_W - FB_WORD_W;
+  localparam int FB_ADDR_W = FB_SLOT_W + 1;
+  localparam int FB_DEPTH = 2 * FB_SLOTS;
 
   // Message of a row in flight, and the tag a step carries through its engine
   typedef struct packed {

@@ -2,8 +2,9 @@
 // spb_fb_out.sv : output order and edge tags of the FB unit
 // =============================================================================
 
-// A read is started only when the output queue has room for its data one
-// cycle later. The row retires with the read of its last output.
+// A read is started only when the output queue has room for its data once
+// the read is complete. Above n_m = 16 a read of the V bank takes two cycles,
+// low word first. The row retires with the last read of its last output.
 module spb_fb_out
   import spb_pkg::*;
   import spb_cn_pkg::*;
@@ -20,8 +21,10 @@ module spb_fb_out
   input logic [ FB_ROWS-1:0][   DEG_W-1:0]               row_edges_q,
   input logic [ FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
   input logic [FB_ROW_W-1:0]                             row_head_q,
+  input logic                                            head_wide,
 
   output logic                          out_read,
+  output logic                          out_read_high_q,
   output logic                          out_from_input,
   output logic         [FB_INDEX_W-1:0] out_index,
   input  spb_msg_t                      out_read_msg,
@@ -66,6 +69,8 @@ module spb_fb_out
   logic                  out_room;
   logic                  out_take;
   logic                  out_written;
+  logic                  out_finish;
+  logic                  out_two;
 
   assign out_degree     = row_edges_q[row_head_q];
   assign out_last       = out_index_q == out_degree - DEG_ONE;
@@ -89,18 +94,23 @@ module spb_fb_out
                        && (wb_index_q == out_index_q);
 
   assign out_take  = out_valid && out_ready;
-  assign out_room  = (queue_count_q + 2'(read_pending_q) - 2'(out_take)) < 2'd2;
-  assign out_found = row_active_q[row_head_q] && !row_open_q[row_head_q] && out_done;
-  assign out_read  = out_found && out_room && !(out_from_input && out_port_busy) && !out_written;
-  assign retire    = out_read && out_last;
+  assign out_room   = (queue_count_q + 2'(read_pending_q) - 2'(out_take)) < 2'd2;
+  assign out_found  = row_active_q[row_head_q] && !row_open_q[row_head_q] && out_done;
+  assign out_read   = out_found && out_room && !(out_from_input && out_port_busy) && !out_written
+                      && !out_read_high_q;
+  assign out_two    = head_wide && !out_from_input;
+  assign out_finish = (out_read && !out_two) || out_read_high_q;
+  assign retire     = out_finish && out_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_index_q    <= '0;
-      read_pending_q <= 1'b0;
+      out_index_q     <= '0;
+      out_read_high_q <= 1'b0;
+      read_pending_q  <= 1'b0;
     end else begin
-      read_pending_q <= out_read;
-      if (out_read) begin
+      out_read_high_q <= out_read && out_two;
+      read_pending_q  <= out_finish;
+      if (out_finish) begin
         out_index_q <= out_last ? '0 : out_index_q + INDEX_ONE;
       end
     end
@@ -125,10 +135,10 @@ module spb_fb_out
       if (in_take) begin
         tag_write_q <= tag_write_q + TAG_ONE;
       end
-      if (out_read) begin
+      if (out_finish) begin
         tag_read_q <= tag_read_q + TAG_ONE;
       end
-      tag_count_q <= tag_count_q + TAG_CNT_W'(in_take) - TAG_CNT_W'(out_read);
+      tag_count_q <= tag_count_q + TAG_CNT_W'(in_take) - TAG_CNT_W'(out_finish);
     end
   end
 
@@ -137,7 +147,7 @@ module spb_fb_out
     .WIDTH(EDGE_TAG_W)
   ) u_tags (
     .clk    (clk),
-    .rd_req (out_read),
+    .rd_req (out_finish),
     .rd_addr(tag_read_q),
     .rd_data(tag_data),
     .wr_req (in_take),

@@ -12,23 +12,27 @@ module spb_fb_pick
   input logic clk,
   input logic rst_n,
 
-  input logic            [ FB_ROWS-1:0]                             row_active_q,
-  input logic            [ FB_ROWS-1:0]                             row_open_q,
-  input logic            [ FB_ROWS-1:0][   DEG_W-1:0]               row_edges_q,
-  input spb_engine_cfg_t [ FB_ROWS-1:0]                             row_cfg_q,
-  input spb_fb_step_t    [ FB_ROWS-1:0]                             row_step_q,
-  input logic            [ FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
-  input logic            [FB_ROW_W-1:0]                             row_head_q,
+  input logic            [ FB_ROWS-1:0]                              row_active_q,
+  input logic            [ FB_ROWS-1:0]                              row_open_q,
+  input logic            [ FB_ROWS-1:0][    DEG_W-1:0]               row_edges_q,
+  input spb_engine_cfg_t [ FB_ROWS-1:0]                              row_cfg_q,
+  input spb_fb_step_t    [ FB_ROWS-1:0]                              row_step_q,
+  input logic            [ FB_ROWS-1:0][ FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
+  input logic            [ FB_ROWS-1:0][FB_SLOT_W-1:0]               row_base_q,
+  input logic            [FB_ROW_W-1:0]                              row_head_q,
 
   input logic [FB_ENGINES-1:0] engine_ready_ahead,
 
   output logic                pick,
   output logic [FB_ROW_W-1:0] pick_row,
 
-  output logic                          sel_valid_q,
-  output logic           [FB_ROW_W-1:0] sel_row_q,
-  output spb_fb_msg_id_t                sel_a_q,
-  output spb_fb_msg_id_t                sel_b_q,
+  output logic                           sel_valid_q,
+  output logic                           sel_wide,
+  output logic           [ FB_ROW_W-1:0] sel_row_q,
+  output spb_fb_msg_id_t                 sel_a_q,
+  output spb_fb_msg_id_t                 sel_b_q,
+  output logic           [FB_SLOT_W-1:0] sel_a_slot_q,
+  output logic           [FB_SLOT_W-1:0] sel_b_slot_q,
 
   output logic                              op_valid_q,
   output logic            [FB_ENGINE_W-1:0] op_engine_q,
@@ -38,6 +42,7 @@ module spb_fb_pick
 
   localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
   localparam logic [FB_INDEX_W-1:0] INDEX_ONE = FB_INDEX_W'(1);
+  localparam logic [NM_W-1:0] NM_NARROW = NM_W'(FB_NM_NARROW);
 
   if (ECN_LOAD_AHEAD != 3) begin : g_ahead_check
     $error("spb_fb_pick: the pipeline from pick to load is three cycles");
@@ -72,6 +77,8 @@ module spb_fb_pick
   // B operand: U_k for F steps, U_(dc-1) or B_(k+1) for B and V steps.
   spb_fb_msg_id_t [FB_ROWS-1:0] row_a;
   spb_fb_msg_id_t [FB_ROWS-1:0] row_b;
+  logic [FB_ROWS-1:0][FB_SLOT_W-1:0] row_a_slot;
+  logic [FB_ROWS-1:0][FB_SLOT_W-1:0] row_b_slot;
   logic           [FB_ROWS-1:0] row_operands;
 
   always_comb begin
@@ -99,6 +106,9 @@ module spb_fb_pick
       end else begin
         row_b[r] = '{kind: FB_B, index: k + INDEX_ONE};
       end
+
+      row_a_slot[r] = row_base_q[r] + FB_SLOT_W'(row_a[r].index);
+      row_b_slot[r] = row_base_q[r] + FB_SLOT_W'(row_b[r].index);
 
       row_operands[r] = row_active_q[r] && !row_open_q[r] && row_step_q[r].valid
                         && ((row_a[r].kind == FB_U) || row_done_q[r][FB_F][row_a[r].index])
@@ -172,9 +182,13 @@ module spb_fb_pick
       sel_engine_q <= row_step_q[pick_row].engine;
       sel_a_q      <= row_a[pick_row];
       sel_b_q      <= row_b[pick_row];
+      sel_a_slot_q <= row_a_slot[pick_row];
+      sel_b_slot_q <= row_b_slot[pick_row];
       sel_cfg_q    <= row_cfg_q[pick_row];
     end
   end
+
+  assign sel_wide = sel_cfg_q.nm > NM_NARROW;
 
   // ---------------------------------------------------------------------------
   // Read and operand stages

@@ -3,8 +3,10 @@
 // =============================================================================
 
 // Rows are kept in a ring of FB_ROWS records in arrival order. A record holds
-// the row's degree, settings, schedule position and the done marks of every
-// message the engines have written back.
+// the row's degree, settings, schedule position, first store slot and the done
+// marks of every message the engines have written back. Store slots are taken
+// from a ring in arrival order, one per edge, so the edges of a row hold
+// consecutive slots and rows give theirs back in the order they took them.
 module spb_fb_rows
   import spb_pkg::*;
   import spb_cn_pkg::*;
@@ -15,8 +17,8 @@ module spb_fb_rows
   input  logic                             in_take,
   input  logic                             in_last,
   input  spb_engine_cfg_t                  in_cfg,
-  output logic            [  FB_ROW_W-1:0] in_row,
   output logic            [FB_INDEX_W-1:0] in_index,
+  output logic            [ FB_SLOT_W-1:0] in_slot,
   output logic                             in_row_room,
 
   input logic                pick,
@@ -27,23 +29,26 @@ module spb_fb_rows
 
   input logic retire,
 
-  output logic            [ FB_ROWS-1:0]                             row_active_q,
-  output logic            [ FB_ROWS-1:0]                             row_open_q,
-  output logic            [ FB_ROWS-1:0][   DEG_W-1:0]               row_edges_q,
-  output spb_engine_cfg_t [ FB_ROWS-1:0]                             row_cfg_q,
-  output spb_fb_step_t    [ FB_ROWS-1:0]                             row_step_q,
-  output logic            [ FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
-  output logic            [FB_ROW_W-1:0]                             row_head_q
+  output logic            [ FB_ROWS-1:0]                              row_active_q,
+  output logic            [ FB_ROWS-1:0]                              row_open_q,
+  output logic            [ FB_ROWS-1:0][    DEG_W-1:0]               row_edges_q,
+  output spb_engine_cfg_t [ FB_ROWS-1:0]                              row_cfg_q,
+  output spb_fb_step_t    [ FB_ROWS-1:0]                              row_step_q,
+  output logic            [ FB_ROWS-1:0][ FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
+  output logic            [ FB_ROWS-1:0][FB_SLOT_W-1:0]               row_base_q,
+  output logic            [FB_ROW_W-1:0]                              row_head_q
 );
 
   localparam logic [FB_ROW_W:0] ROW_TOTAL = (FB_ROW_W + 1)'(FB_ROWS);
   localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
   localparam logic [FB_STEP_W-1:0] STEP_ONE = FB_STEP_W'(1);
   localparam logic [FB_ROW_W-1:0] ROW_ONE = FB_ROW_W'(1);
+  localparam logic [FB_SLOT_W:0] SLOT_TOTAL = (FB_SLOT_W + 1)'(FB_SLOTS);
+  localparam logic [FB_SLOT_W-1:0] SLOT_ONE = FB_SLOT_W'(1);
 
-  // Row pointers wrap by overflow
-  if ((FB_ROWS & (FB_ROWS - 1)) != 0) begin : g_size_check
-    $error("spb_fb_rows: FB_ROWS must be a power of two");
+  // Row and slot pointers wrap by overflow
+  if ((FB_ROWS & (FB_ROWS - 1)) != 0 || (FB_SLOTS & (FB_SLOTS - 1)) != 0) begin : g_size_check
+    $error("spb_fb_rows: FB_ROWS and FB_SLOTS must be powers of two");
   end
 
   logic [FB_ROWS-1:0][FB_STEP_W-1:0] row_ptr_q;
@@ -52,6 +57,10 @@ module spb_fb_rows
   logic                              open_valid_q;
   logic [FB_ROW_W-1:0]               open_row_q;
   logic                              in_new_row;
+  logic [FB_ROW_W-1:0]               in_row;
+  logic [FB_SLOT_W-1:0]              slot_tail_q;
+  logic [FB_SLOT_W:0]                slot_count_q;
+  logic [FB_SLOT_W:0]                slot_freed;
 
   // ---------------------------------------------------------------------------
   // Arrival
@@ -61,7 +70,8 @@ module spb_fb_rows
   assign in_new_row  = !open_valid_q;
   assign in_row      = in_new_row ? row_tail_q : open_row_q;
   assign in_index    = in_new_row ? '0 : row_edges_q[open_row_q];
-  assign in_row_room = !in_new_row || (row_count_q != ROW_TOTAL);
+  assign in_slot     = slot_tail_q;
+  assign in_row_room = (!in_new_row || (row_count_q != ROW_TOTAL)) && (slot_count_q != SLOT_TOTAL);
 
   spb_fb_sched_rom u_first_step (
     .degree(in_index + DEG_ONE),
@@ -82,6 +92,9 @@ module spb_fb_rows
     );
   end
 
+  // A row gives back its slots when it retires
+  assign slot_freed = retire ? (FB_SLOT_W + 1)'(row_edges_q[row_head_q]) : '0;
+
   // ---------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------
@@ -94,11 +107,14 @@ module spb_fb_rows
       row_ptr_q    <= '0;
       row_step_q   <= '0;
       row_done_q   <= '0;
+      row_base_q   <= '0;
       row_head_q   <= '0;
       row_tail_q   <= '0;
       row_count_q  <= '0;
       open_valid_q <= 1'b0;
       open_row_q   <= '0;
+      slot_tail_q  <= '0;
+      slot_count_q <= '0;
     end else begin
       // Arrival
       if (in_take) begin
@@ -106,10 +122,12 @@ module spb_fb_rows
         row_open_q[in_row]  <= !in_last;
         open_valid_q        <= !in_last;
         open_row_q          <= in_row;
+        slot_tail_q         <= slot_tail_q + SLOT_ONE;
         if (in_new_row) begin
           row_active_q[in_row] <= 1'b1;
           row_cfg_q[in_row]    <= in_cfg;
           row_done_q[in_row]   <= '0;
+          row_base_q[in_row]   <= slot_tail_q;
           row_tail_q           <= row_tail_q + ROW_ONE;
         end
         if (in_last) begin
@@ -135,7 +153,8 @@ module spb_fb_rows
         row_head_q               <= row_head_q + ROW_ONE;
       end
 
-      row_count_q <= row_count_q + (FB_ROW_W + 1)'(in_take && in_new_row) - (FB_ROW_W + 1)'(retire);
+      row_count_q  <= row_count_q + (FB_ROW_W + 1)'(in_take && in_new_row) - (FB_ROW_W + 1)'(retire);
+      slot_count_q <= slot_count_q + (FB_SLOT_W + 1)'(in_take) - slot_freed;
     end
   end
 

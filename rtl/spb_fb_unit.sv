@@ -2,9 +2,10 @@
 // spb_fb_unit.sv : forward-backward check node of one lane
 // =============================================================================
 
-// Every message of a row in flight (inputs U, forward and backward partials F
-// and B, middle outputs V) sits in the message store at {row, index} of its
-// kind's bank. Rows issue their steps in schedule order, oldest row first, and
+// Every edge in flight holds a message store slot from its arrival until its
+// row retires. The messages of index k of a row (input U, forward and backward
+// partials F and B, middle output V) sit in the slot of edge k, in the bank of
+// their kind. Rows issue their steps in schedule order, oldest row first, and
 // a row never issues to an engine before every older row has issued all its
 // steps there.
 module spb_fb_unit
@@ -33,14 +34,16 @@ module spb_fb_unit
   localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
   localparam logic [DEG_W-1:0] DEG_TWO = DEG_W'(2);
   localparam logic [FB_INDEX_W-1:0] INDEX_ONE = FB_INDEX_W'(1);
+  localparam logic [NM_W-1:0] NM_NARROW = NM_W'(FB_NM_NARROW);
 
   // ---------------------------------------------------------------------------
   // Row records
   // ---------------------------------------------------------------------------
-  logic            [FB_ROW_W-1:0]                 in_row;
   logic            [FB_INDEX_W-1:0]               in_index;
+  logic            [ FB_SLOT_W-1:0]               in_slot;
   logic                                           in_row_room;
   logic                                           in_tag_room;
+  logic                                           in_busy;
   logic                                           in_take;
 
   logic            [FB_ROWS-1:0]                  row_active_q;
@@ -49,6 +52,7 @@ module spb_fb_unit
   spb_engine_cfg_t [FB_ROWS-1:0]                  row_cfg_q;
   spb_fb_step_t    [FB_ROWS-1:0]                  row_step_q;
   logic [FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q;
+  logic            [FB_ROWS-1:0][FB_SLOT_W-1:0]   row_base_q;
   logic            [FB_ROW_W-1:0]                 row_head_q;
 
   logic                                           pick;
@@ -57,7 +61,7 @@ module spb_fb_unit
   spb_fb_key_t                                    result_key;
   logic                                           retire;
 
-  assign in_ready = in_row_room && in_tag_room;
+  assign in_ready = in_row_room && in_tag_room && !in_busy;
   assign in_take  = in_valid && in_ready;
 
   spb_fb_rows u_rows (
@@ -66,8 +70,8 @@ module spb_fb_unit
     .in_take     (in_take),
     .in_last     (in_tag.pos_last),
     .in_cfg      (in_cfg),
-    .in_row      (in_row),
     .in_index    (in_index),
+    .in_slot     (in_slot),
     .in_row_room (in_row_room),
     .pick        (pick),
     .pick_row    (pick_row),
@@ -80,6 +84,7 @@ module spb_fb_unit
     .row_cfg_q   (row_cfg_q),
     .row_step_q  (row_step_q),
     .row_done_q  (row_done_q),
+    .row_base_q  (row_base_q),
     .row_head_q  (row_head_q)
   );
 
@@ -88,9 +93,12 @@ module spb_fb_unit
   // ---------------------------------------------------------------------------
   logic            [FB_ENGINES-1:0]  engine_ready_ahead;
   logic                              sel_valid_q;
+  logic                              sel_wide;
   logic            [FB_ROW_W-1:0]    sel_row_q;
   spb_fb_msg_id_t                    sel_a_q;
   spb_fb_msg_id_t                    sel_b_q;
+  logic            [FB_SLOT_W-1:0]   sel_a_slot_q;
+  logic            [FB_SLOT_W-1:0]   sel_b_slot_q;
   logic                              op_valid_q;
   logic            [FB_ENGINE_W-1:0] op_engine_q;
   spb_fb_key_t                       op_key_q;
@@ -105,14 +113,18 @@ module spb_fb_unit
     .row_cfg_q         (row_cfg_q),
     .row_step_q        (row_step_q),
     .row_done_q        (row_done_q),
+    .row_base_q        (row_base_q),
     .row_head_q        (row_head_q),
     .engine_ready_ahead(engine_ready_ahead),
     .pick              (pick),
     .pick_row          (pick_row),
     .sel_valid_q       (sel_valid_q),
+    .sel_wide          (sel_wide),
     .sel_row_q         (sel_row_q),
     .sel_a_q           (sel_a_q),
     .sel_b_q           (sel_b_q),
+    .sel_a_slot_q      (sel_a_slot_q),
+    .sel_b_slot_q      (sel_b_slot_q),
     .op_valid_q        (op_valid_q),
     .op_engine_q       (op_engine_q),
     .op_key_q          (op_key_q),
@@ -165,10 +177,15 @@ module spb_fb_unit
   // is registered before it is written, because the engine outputs fan out to
   // every tile of three banks. Its done mark is set a cycle before the write,
   // which an operand read, made a cycle after the pick, never meets. The
-  // output stage holds back a read of the word being written.
+  // output stage holds back a read of the word being written. Above n_m = 16
+  // a V result writes its high word in the next cycle, and no result is taken
+  // in between.
   logic [FB_ENGINES-1:0]   result_grant;
   spb_msg_t                result_msg;
+  logic                    result_hold;
   logic                    wb_valid_q;
+  logic                    wb_high_q;
+  logic                    wb_wide_q;
   logic [FB_ROW_W-1:0]     wb_row_q;
   logic [DEG_W-1:0]        result_degree;
   spb_fb_kind_e            result_bank;
@@ -176,6 +193,7 @@ module spb_fb_unit
 
   spb_fb_kind_e            wb_bank_q;
   logic [FB_INDEX_W-1:0]   wb_index_q;
+  logic [FB_SLOT_W-1:0]    wb_slot_q;
   spb_msg_t                wb_msg_q;
 
   always_comb begin
@@ -188,8 +206,9 @@ module spb_fb_unit
     end
   end
 
-  assign engine_out_ready = result_grant;
-  assign result_take      = engine_out_valid != '0;
+  assign result_hold      = wb_valid_q && wb_wide_q && !wb_high_q && (wb_bank_q == FB_V);
+  assign engine_out_ready = result_hold ? '0 : result_grant;
+  assign result_take      = (engine_out_valid != '0) && !result_hold;
   assign result_degree    = row_edges_q[result_key.row];
 
   always_comb begin
@@ -207,8 +226,10 @@ module spb_fb_unit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_valid_q <= 1'b0;
+      wb_high_q  <= 1'b0;
     end else begin
-      wb_valid_q <= result_take;
+      wb_valid_q <= result_take || result_hold;
+      wb_high_q  <= result_hold;
     end
   end
 
@@ -217,6 +238,8 @@ module spb_fb_unit
       wb_row_q   <= result_key.row;
       wb_bank_q  <= result_bank;
       wb_index_q <= result_index;
+      wb_slot_q  <= row_base_q[result_key.row] + FB_SLOT_W'(result_index);
+      wb_wide_q  <= row_cfg_q[result_key.row].nm > NM_NARROW;
       wb_msg_q   <= result_msg;
     end
   end
@@ -224,34 +247,47 @@ module spb_fb_unit
   // ---------------------------------------------------------------------------
   // Message store
   // ---------------------------------------------------------------------------
+  logic                  in_wide;
   logic                  out_read;
+  logic                  out_read_high_q;
   logic                  out_from_input;
   logic [FB_INDEX_W-1:0] out_index;
+  logic [FB_SLOT_W-1:0]  out_slot;
+  logic                  head_wide;
   spb_msg_t              out_read_msg;
   logic                  out_port_busy;
+
+  assign in_wide   = in_cfg.nm > NM_NARROW;
+  assign out_slot  = row_base_q[row_head_q] + FB_SLOT_W'(out_index);
+  assign head_wide = row_cfg_q[row_head_q].nm > NM_NARROW;
 
   spb_fb_store u_store (
     .clk           (clk),
     .rst_n         (rst_n),
     .in_write      (in_take),
-    .in_row        (in_row),
-    .in_index      (in_index),
+    .in_wide       (in_wide),
+    .in_slot       (in_slot),
     .in_msg        (in_msg),
+    .in_busy       (in_busy),
     .wb_write      (wb_valid_q),
+    .wb_wide       (wb_wide_q),
+    .wb_high       (wb_high_q),
     .wb_bank       (wb_bank_q),
-    .wb_row        (wb_row_q),
-    .wb_index      (wb_index_q),
+    .wb_slot       (wb_slot_q),
     .wb_msg        (wb_msg_q),
     .sel_valid     (sel_valid_q),
-    .sel_row       (sel_row_q),
-    .sel_a         (sel_a_q),
-    .sel_b         (sel_b_q),
+    .sel_wide      (sel_wide),
+    .sel_a_kind    (sel_a_q.kind),
+    .sel_b_kind    (sel_b_q.kind),
+    .sel_a_slot    (sel_a_slot_q),
+    .sel_b_slot    (sel_b_slot_q),
     .op_a_q        (op_a_q),
     .op_b_q        (op_b_q),
     .out_read      (out_read),
+    .out_read_high (out_read_high_q),
+    .out_wide      (head_wide),
     .out_from_input(out_from_input),
-    .out_row       (row_head_q),
-    .out_index     (out_index),
+    .out_slot      (out_slot),
     .out_read_msg  (out_read_msg),
     .out_port_busy (out_port_busy)
   );
@@ -260,30 +296,32 @@ module spb_fb_unit
   // Output
   // ---------------------------------------------------------------------------
   spb_fb_out u_out (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .in_take       (in_take),
-    .in_tag        (in_tag),
-    .in_tag_room   (in_tag_room),
-    .row_active_q  (row_active_q),
-    .row_open_q    (row_open_q),
-    .row_edges_q   (row_edges_q),
-    .row_done_q    (row_done_q),
-    .row_head_q    (row_head_q),
-    .out_read      (out_read),
-    .out_from_input(out_from_input),
-    .out_index     (out_index),
-    .out_read_msg  (out_read_msg),
-    .out_port_busy (out_port_busy),
-    .wb_valid_q    (wb_valid_q),
-    .wb_bank_q     (wb_bank_q),
-    .wb_row_q      (wb_row_q),
-    .wb_index_q    (wb_index_q),
-    .retire        (retire),
-    .out_valid     (out_valid),
-    .out_ready     (out_ready),
-    .out_msg       (out_msg),
-    .out_tag       (out_tag)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_take        (in_take),
+    .in_tag         (in_tag),
+    .in_tag_room    (in_tag_room),
+    .row_active_q   (row_active_q),
+    .row_open_q     (row_open_q),
+    .row_edges_q    (row_edges_q),
+    .row_done_q     (row_done_q),
+    .row_head_q     (row_head_q),
+    .head_wide      (head_wide),
+    .out_read       (out_read),
+    .out_read_high_q(out_read_high_q),
+    .out_from_input (out_from_input),
+    .out_index      (out_index),
+    .out_read_msg   (out_read_msg),
+    .out_port_busy  (out_port_busy),
+    .wb_valid_q     (wb_valid_q),
+    .wb_bank_q      (wb_bank_q),
+    .wb_row_q       (wb_row_q),
+    .wb_index_q     (wb_index_q),
+    .retire         (retire),
+    .out_valid      (out_valid),
+    .out_ready      (out_ready),
+    .out_msg        (out_msg),
+    .out_tag        (out_tag)
   );
 
 endmodule

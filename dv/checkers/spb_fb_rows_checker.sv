@@ -14,7 +14,8 @@ module spb_fb_rows_checker
   input logic                           in_new_row,
   input logic            [FB_ROW_W-1:0] open_row_q,
   input spb_engine_cfg_t [ FB_ROWS-1:0] row_cfg_q,
-  input logic            [  FB_ROW_W:0] row_count_q
+  input logic            [  FB_ROW_W:0] row_count_q,
+  input logic            [ FB_SLOT_W:0] slot_count_q
 );
 
   a_row_cfg :
@@ -24,6 +25,13 @@ module spb_fb_rows_checker
   a_row_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(row_count_q) <= FB_ROWS)
   else $error("fb row records overflow");
+
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(slot_count_q) <= FB_SLOTS)
+  else $error("fb store slots overflow");
+
+  c_slots_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(slot_count_q) == FB_SLOTS);
 
   c_rows_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(row_count_q) == FB_ROWS);

@@ -19,17 +19,27 @@ module spb_fb_unit_checker
   input spb_msg_t        out_msg,
   input spb_edge_tag_t   out_tag,
 
-  input logic                                              in_take,
-  input logic [FB_INDEX_W-1:0]                             in_index,
-  input logic [   FB_ROWS-1:0]                             row_active_q,
-  input logic [   FB_ROWS-1:0]                             row_open_q,
-  input logic [   FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
-  input logic [  FB_ROW_W-1:0]                             row_head_q,
+  input logic                                               in_take,
+  input logic [FB_INDEX_W-1:0]                              in_index,
+  input logic [ FB_SLOT_W-1:0]                              in_slot,
+  input logic [   FB_ROWS-1:0]                              row_active_q,
+  input logic [   FB_ROWS-1:0]                              row_open_q,
+  input logic [   FB_ROWS-1:0][    DEG_W-1:0]               row_edges_q,
+  input logic [   FB_ROWS-1:0][ FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
+  input logic [   FB_ROWS-1:0][FB_SLOT_W-1:0]               row_base_q,
+  input logic [  FB_ROW_W-1:0]                              row_head_q,
 
   input logic                             sel_valid_q,
   input logic           [   FB_ROW_W-1:0] sel_row_q,
   input spb_fb_msg_id_t                   sel_a_q,
   input spb_fb_msg_id_t                   sel_b_q,
+  input logic           [  FB_SLOT_W-1:0] sel_a_slot_q,
+  input logic           [  FB_SLOT_W-1:0] sel_b_slot_q,
+  input logic                             out_read,
+  input logic                             out_read_high_q,
+  input logic           [  FB_SLOT_W-1:0] out_slot,
+  input logic                             wb_valid_q,
+  input logic           [  FB_SLOT_W-1:0] wb_slot_q,
   input logic                             op_valid_q,
   input logic           [FB_ENGINE_W-1:0] op_engine_q,
   input logic           [ FB_ENGINES-1:0] engine_in_ready,
@@ -100,9 +110,60 @@ module spb_fb_unit_checker
                          && !row_done_q[wb_key.row][wb_key.id.kind][wb_key.id.index];
 
   // ---------------------------------------------------------------------------
+  // Store slots in use
+  // ---------------------------------------------------------------------------
+  logic [FB_SLOTS-1:0] slot_used_q;
+  logic [FB_SLOTS-1:0] slot_taken;
+  logic [FB_SLOTS-1:0] slot_freed;
+
+  always_comb begin
+    slot_taken = '0;
+    slot_freed = '0;
+    if (in_take) begin
+      slot_taken[in_slot] = 1'b1;
+    end
+    if (retire) begin
+      for (int k = 0; k < ROW_DEG_MAX; k++) begin
+        if (k < int'(row_edges_q[row_head_q])) begin
+          slot_freed[FB_SLOT_W'(row_base_q[row_head_q]+FB_SLOT_W'(k))] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_used_q <= '0;
+    end else begin
+      slot_used_q <= (slot_used_q & ~slot_freed) | slot_taken;
+    end
+  end
+
+  a_slot_taken_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> !slot_used_q[in_slot])
+  else $error("fb store slot %0d taken while in use", in_slot);
+
+  a_slot_freed_used :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> (slot_freed & ~slot_used_q) == '0)
+  else $error("fb store slot given back while free");
+
+  a_slot_operand_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sel_valid_q |-> slot_used_q[sel_a_slot_q] && slot_used_q[sel_b_slot_q])
+  else $error("fb step reads a free store slot");
+
+  a_slot_output_used :
+  assert property (@(posedge clk) disable iff (!rst_n) out_read || out_read_high_q |-> slot_used_q[out_slot])
+  else $error("fb output reads a free store slot");
+
+  a_slot_result_used :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid_q |-> slot_used_q[wb_slot_q])
+  else $error("fb result written to a free store slot");
+
+  // ---------------------------------------------------------------------------
   // Handshakes and rows
   // ---------------------------------------------------------------------------
-  a_in_hold:
+  a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid && $stable(
       in_msg
   ) && $stable(

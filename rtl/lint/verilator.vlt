@@ -34,6 +34,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_ecn.sv" -match "*'in_cfg'*"
 // A step is presented to an engine only after the engine has announced that it
 // will take it, so the engine's ready is read only by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*/spb_fb_unit.sv" -match "*'engine_in_ready'*"
+// The store is addressed by slot, so the index of an input edge and the row
+// and operand indices of a selected step are read only by the bound checkers.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_fb_unit.sv" -match "*'in_index'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_fb_unit.sv" -match "*'sel_row_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_fb_unit.sv" -match "*'sel_a_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_fb_unit.sv" -match "*'sel_b_q'*"
 
 // Check node package
 // The package holds the types of the check engine and the forward-backward
