@@ -376,24 +376,42 @@ oldest ready row first, and a row never issues to an engine before every older r
 issued all its steps there. The output stage (``spb_fb_out``) returns the outputs of the
 oldest row in edge order, and the row retires with the read of its last output.
 
-Every message of a row in flight is held in the message store (``spb_fb_store``) at
-word {row, index} of the bank of its kind. Each bank is an ``spb_ram_1r1w`` of 128 words
-of 487 bits. The store is split into banks because each of them needs its own port in
-the same cycle, as listed below.
+Every edge in flight holds one slot of the message store (``spb_fb_store``). Slots are
+taken from a ring of 32 in arrival order, so the edges of a row hold consecutive slots,
+and the row record keeps the slot of its first edge. A row gives its slots back when it
+retires, and an edge is taken only when a slot is free. The messages of index k of a row
+(U_k, F_k, B_k and V_k) are held at the slot of edge k, so the slot of a message is the
+first slot of its row plus its index.
 
-=========  ===================================  ==============================
-Bank       Written by                           Read by
-=========  ===================================  ==============================
-U, copy A  Row input                            A operand
-U, copy B  Row input                            B operand, output of degree 2
-F          Results F_1 to F_(dc-3)              A operand
-B          Results B_2 to B_(dc-2)              B operand
-V          Results V_k, F_(dc-2), B_1           Output
-=========  ===================================  ==============================
+A slot holds a low word (entries 0 to 15 and the compensation cost) and a high word
+(entries 16 to 31) in each bank, and every bank is an ``spb_ram_1r1w`` of 64 words of
+247 bits. Up to n_m = 16 only low words are used, and read data has zero high entries.
+The store is split into banks because each of them needs its own port in the same cycle,
+as listed below. A step reads its A and B operands together while the output reads V,
+and an input and a result are written in the same cycle.
 
-F_(dc-2) and B_1 are written to the V bank as V_(dc-1) and V_0, because only the output
-reads them. A row of degree 2 has no steps, and its outputs are read from the B copy of
-U in cycles when no B operand is read.
+======  ===========================  ===========================  ==========================
+Bank    Up to n_m = 16               Above n_m = 16               Read by
+======  ===========================  ===========================  ==========================
+A0      U low                        U low, F high                A operand
+A1      F low                        F low, U high                A operand
+B0      U low                        U low, B high                B operand, output of
+                                                                  degree 2
+B1      B low                        B low, U high                B operand, output of
+                                                                  degree 2
+V       V low                        V low and high               Output
+======  ===========================  ===========================  ==========================
+
+U is held on both sides because a step can take both operands from U. F holds F_1 to
+F_(dc-3) and B holds B_2 to B_(dc-2). F_(dc-2) and B_1 are written to the V bank as
+V_(dc-1) and V_0, because only the output reads them. Above n_m = 16 the two words of a
+U, F or B message lie in different banks of a pair, so an operand is read and every
+message but V is written in one cycle. An input waits while an F or B result is written
+above n_m = 16, and an input above n_m = 16 waits while any F or B result is written,
+because both would write the same bank. A V message above n_m = 16 is written and read
+over two cycles, low word first, and no result is taken and no output read is started
+in the cycle of its high word. A row of degree 2 has no steps, and its outputs are read
+from the B side in cycles when no B operand read takes the banks they need.
 
 A step passes the stages below. None of them stalls, so a step is picked only when its
 engine reports that a step presented three cycles later will be taken
@@ -405,7 +423,7 @@ of their own.
 Cycle  Stage             Action
 =====  ================  ===========================================================
 t      Pick              Oldest ready row with a free engine
-t+1    Selection         Operand addresses to the U, F and B banks
+t+1    Selection         Operand addresses to the A and B banks
 t+2    Read              Read data from the banks
 t+3    Operand           Read data registered, sorter context loaded
 =====  ================  ===========================================================
@@ -413,10 +431,10 @@ t+3    Operand           Read data registered, sorter context loaded
 Results are taken one per cycle, lowest engine first, registered and written to the
 store in the next cycle. The done mark of a message is set when the result is taken,
 a cycle before the write, and an operand read, made a cycle after the pick, always
-follows the write. An output is read when its done mark is set, its word is not being
-written in the same cycle and the two-entry output queue has room for the data one
-cycle later. The edge tags are held
-in arrival order in an ``spb_ram_1r1w`` of 32 words.
+follows the write. An output is read when its done mark is set, its word
+is not being written in the same cycle and the two-entry output queue has room for the
+data once the read is complete. The edge tags are held in arrival order in an
+``spb_ram_1r1w`` of 32 words.
 
 2.7 GF arithmetic
 -----------------
@@ -517,7 +535,7 @@ Decision queues        8 lanes x 32 messages x 487 bits, 1R1W      8 x 8 x faker
 DMA LLR read buffer    128 beats x 129 bits, 1R1W                  3 x fakeregfile_128x64
 DMA HARQ read buffer   64 beats x 129 bits, 1R1W                   3 x fakeregfile_64x64
 DMA write buffer       34 beats x 128 bits, 1R1W                   2 x fakeregfile_64x64
-FB message stores      8 lanes x 5 banks x 128 words x 487 bits    320 x fakeregfile_128x64
+FB message stores      8 lanes x 5 banks x 64 words x 247 bits     160 x fakeregfile_64x64
 =====================  ==========================================  ===========================
 
 The banks have these reasons. Every lane hands in a decision in the same cycle, so the
