@@ -31,8 +31,8 @@ module spb_fb_pick
   output logic           [ FB_ROW_W-1:0] sel_row_q,
   output spb_fb_msg_id_t                 sel_a_q,
   output spb_fb_msg_id_t                 sel_b_q,
-  output logic           [FB_SLOT_W-1:0] sel_a_slot_q,
-  output logic           [FB_SLOT_W-1:0] sel_b_slot_q,
+  output logic           [FB_SLOT_W-1:0] sel_a_slot,
+  output logic           [FB_SLOT_W-1:0] sel_b_slot,
 
   output logic                              op_valid_q,
   output logic            [FB_ENGINE_W-1:0] op_engine_q,
@@ -55,6 +55,7 @@ module spb_fb_pick
   logic [FB_ENGINE_W-1:0] sel_engine_q;
   spb_fb_msg_id_t         sel_id_q;
   spb_engine_cfg_t        sel_cfg_q;
+  logic [FB_SLOT_W-1:0]   sel_base_q;
 
   // ---------------------------------------------------------------------------
   // Free engines
@@ -77,8 +78,6 @@ module spb_fb_pick
   // B operand: U_k for F steps, U_(dc-1) or B_(k+1) for B and V steps.
   spb_fb_msg_id_t [FB_ROWS-1:0] row_a;
   spb_fb_msg_id_t [FB_ROWS-1:0] row_b;
-  logic [FB_ROWS-1:0][FB_SLOT_W-1:0] row_a_slot;
-  logic [FB_ROWS-1:0][FB_SLOT_W-1:0] row_b_slot;
   logic           [FB_ROWS-1:0] row_operands;
 
   always_comb begin
@@ -106,9 +105,6 @@ module spb_fb_pick
       end else begin
         row_b[r] = '{kind: FB_B, index: k + INDEX_ONE};
       end
-
-      row_a_slot[r] = row_base_q[r] + FB_SLOT_W'(row_a[r].index);
-      row_b_slot[r] = row_base_q[r] + FB_SLOT_W'(row_b[r].index);
 
       row_operands[r] = row_active_q[r] && !row_open_q[r] && row_step_q[r].valid
                         && ((row_a[r].kind == FB_U) || row_done_q[r][FB_F][row_a[r].index])
@@ -182,13 +178,15 @@ module spb_fb_pick
       sel_engine_q <= row_step_q[pick_row].engine;
       sel_a_q      <= row_a[pick_row];
       sel_b_q      <= row_b[pick_row];
-      sel_a_slot_q <= row_a_slot[pick_row];
-      sel_b_slot_q <= row_b_slot[pick_row];
+      sel_base_q   <= row_base_q[pick_row];
       sel_cfg_q    <= row_cfg_q[pick_row];
     end
   end
 
-  assign sel_wide = sel_cfg_q.nm > NM_NARROW;
+  // The slot adds follow the pick register, off the path of the pick itself
+  assign sel_a_slot = sel_base_q + FB_SLOT_W'(sel_a_q.index);
+  assign sel_b_slot = sel_base_q + FB_SLOT_W'(sel_b_q.index);
+  assign sel_wide   = sel_cfg_q.nm > NM_NARROW;
 
   // ---------------------------------------------------------------------------
   // Read and operand stages

@@ -97,8 +97,8 @@ module spb_fb_unit
   logic            [FB_ROW_W-1:0]    sel_row_q;
   spb_fb_msg_id_t                    sel_a_q;
   spb_fb_msg_id_t                    sel_b_q;
-  logic            [FB_SLOT_W-1:0]   sel_a_slot_q;
-  logic            [FB_SLOT_W-1:0]   sel_b_slot_q;
+  logic            [FB_SLOT_W-1:0]   sel_a_slot;
+  logic            [FB_SLOT_W-1:0]   sel_b_slot;
   logic                              op_valid_q;
   logic            [FB_ENGINE_W-1:0] op_engine_q;
   spb_fb_key_t                       op_key_q;
@@ -123,8 +123,8 @@ module spb_fb_unit
     .sel_row_q         (sel_row_q),
     .sel_a_q           (sel_a_q),
     .sel_b_q           (sel_b_q),
-    .sel_a_slot_q      (sel_a_slot_q),
-    .sel_b_slot_q      (sel_b_slot_q),
+    .sel_a_slot        (sel_a_slot),
+    .sel_b_slot        (sel_b_slot),
     .op_valid_q        (op_valid_q),
     .op_engine_q       (op_engine_q),
     .op_key_q          (op_key_q),
@@ -279,8 +279,8 @@ module spb_fb_unit
     .sel_wide      (sel_wide),
     .sel_a_kind    (sel_a_q.kind),
     .sel_b_kind    (sel_b_q.kind),
-    .sel_a_slot    (sel_a_slot_q),
-    .sel_b_slot    (sel_b_slot_q),
+    .sel_a_slot    (sel_a_slot),
+    .sel_b_slot    (sel_b_slot),
     .op_a_q        (op_a_q),
     .op_b_q        (op_b_q),
     .out_read      (out_read),

@@ -33,8 +33,8 @@ module spb_fb_unit_checker
   input logic           [   FB_ROW_W-1:0] sel_row_q,
   input spb_fb_msg_id_t                   sel_a_q,
   input spb_fb_msg_id_t                   sel_b_q,
-  input logic           [  FB_SLOT_W-1:0] sel_a_slot_q,
-  input logic           [  FB_SLOT_W-1:0] sel_b_slot_q,
+  input logic           [  FB_SLOT_W-1:0] sel_a_slot,
+  input logic           [  FB_SLOT_W-1:0] sel_b_slot,
   input logic                             out_read,
   input logic                             out_read_high_q,
   input logic           [  FB_SLOT_W-1:0] out_slot,
@@ -149,7 +149,7 @@ module spb_fb_unit_checker
 
   a_slot_operand_used :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sel_valid_q |-> slot_used_q[sel_a_slot_q] && slot_used_q[sel_b_slot_q])
+    sel_valid_q |-> slot_used_q[sel_a_slot] && slot_used_q[sel_b_slot])
   else $error("fb step reads a free store slot");
 
   a_slot_output_used :
