@@ -12,23 +12,27 @@ module spb_fb_pick
   input logic clk,
   input logic rst_n,
 
-  input logic            [ FB_ROWS-1:0]                             row_active_q,
-  input logic            [ FB_ROWS-1:0]                             row_open_q,
-  input logic            [ FB_ROWS-1:0][   DEG_W-1:0]               row_edges_q,
-  input spb_engine_cfg_t [ FB_ROWS-1:0]                             row_cfg_q,
-  input spb_fb_step_t    [ FB_ROWS-1:0]                             row_step_q,
-  input logic            [ FB_ROWS-1:0][FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
-  input logic            [FB_ROW_W-1:0]                             row_head_q,
+  input logic            [ FB_ROWS-1:0]                              row_active_q,
+  input logic            [ FB_ROWS-1:0]                              row_open_q,
+  input logic            [ FB_ROWS-1:0][    DEG_W-1:0]               row_edges_q,
+  input spb_engine_cfg_t [ FB_ROWS-1:0]                              row_cfg_q,
+  input spb_fb_step_t    [ FB_ROWS-1:0]                              row_step_q,
+  input logic            [ FB_ROWS-1:0][ FB_KINDS-1:0][FB_MARKS-1:0] row_done_q,
+  input logic            [ FB_ROWS-1:0][FB_SLOT_W-1:0]               row_base_q,
+  input logic            [FB_ROW_W-1:0]                              row_head_q,
 
   input logic [FB_ENGINES-1:0] engine_ready_ahead,
 
   output logic                pick,
   output logic [FB_ROW_W-1:0] pick_row,
 
-  output logic                          sel_valid_q,
-  output logic           [FB_ROW_W-1:0] sel_row_q,
-  output spb_fb_msg_id_t                sel_a_q,
-  output spb_fb_msg_id_t                sel_b_q,
+  output logic                           sel_valid_q,
+  output logic                           sel_wide,
+  output logic           [ FB_ROW_W-1:0] sel_row_q,
+  output spb_fb_msg_id_t                 sel_a_q,
+  output spb_fb_msg_id_t                 sel_b_q,
+  output logic           [FB_SLOT_W-1:0] sel_a_slot,
+  output logic           [FB_SLOT_W-1:0] sel_b_slot,
 
   output logic                              op_valid_q,
   output logic            [FB_ENGINE_W-1:0] op_engine_q,
@@ -38,6 +42,7 @@ module spb_fb_pick
 
   localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
   localparam logic [FB_INDEX_W-1:0] INDEX_ONE = FB_INDEX_W'(1);
+  localparam logic [NM_W-1:0] NM_NARROW = NM_W'(FB_NM_NARROW);
 
   if (ECN_LOAD_AHEAD != 3) begin : g_ahead_check
     $error("spb_fb_pick: the pipeline from pick to load is three cycles");
@@ -50,6 +55,7 @@ module spb_fb_pick
   logic [FB_ENGINE_W-1:0] sel_engine_q;
   spb_fb_msg_id_t         sel_id_q;
   spb_engine_cfg_t        sel_cfg_q;
+  logic [FB_SLOT_W-1:0]   sel_base_q;
 
   // ---------------------------------------------------------------------------
   // Free engines
@@ -172,9 +178,15 @@ module spb_fb_pick
       sel_engine_q <= row_step_q[pick_row].engine;
       sel_a_q      <= row_a[pick_row];
       sel_b_q      <= row_b[pick_row];
+      sel_base_q   <= row_base_q[pick_row];
       sel_cfg_q    <= row_cfg_q[pick_row];
     end
   end
+
+  // The slot adds follow the pick register, off the path of the pick itself
+  assign sel_a_slot = sel_base_q + FB_SLOT_W'(sel_a_q.index);
+  assign sel_b_slot = sel_base_q + FB_SLOT_W'(sel_b_q.index);
+  assign sel_wide   = sel_cfg_q.nm > NM_NARROW;
 
   // ---------------------------------------------------------------------------
   // Read and operand stages
