@@ -195,23 +195,26 @@ synth pnr:
 # Gate-level simulation
 # -----------------------------------------------------------------------------
 # make netlist and make xcheck synthesize with syn/flow.sh into SYN_WORK and simulate the
-# netlist in Icarus with the ASAP7 cell models and the RAM macro models. The
-# units and their control outputs are listed in dv/netlist/units.txt.
+# netlist in Icarus with the platform's ASAP7 cell models and the RAM macro models.
+# The units, their control outputs and their held inputs are listed in
+# dv/netlist/units.txt.
 # make netlist compares one unit's netlist with its RTL in Verilator on random
 # stimulus (UNIT, spb_offload_cpl by default). make xcheck starts every flop at
-# X and fails on a control output still unknown after reset (UNIT, or every
-# listed unit). The stimulus, outputs and logs go in the build folder's netlist
-# folder. A unit is synthesized with its default parameters, and
-# ARGS="--netlists <files>" checks given block netlists of a top instead.
-# ARGS=--reuse keeps a netlist in SYN_WORK that is newer than the RTL,
-# and ARGS=--simulator=verilator runs the netlist of make netlist in Verilator
-# with cell models written from the ASAP7 Liberty views.
+# X, drives every input but the resets and the held inputs from X, and fails on
+# a control output still unknown after reset (UNIT, or every listed unit). The
+# stimulus, outputs and logs go in the build folder's netlist folder. A unit is
+# synthesized with its default parameters, and ARGS="--netlists <files>" checks
+# given block netlists of a top instead. ARGS=--reuse keeps a netlist in
+# SYN_WORK that is newer than the RTL, and ARGS=--simulator=verilator runs the
+# netlist of make netlist in Verilator.
 # make netlist_top builds the harness of one top (NETLIST_BUILD) in Verilator
 # from synthesized netlists (NETLISTS: files, folders or lists of paths, by
 # default the block netlists that make synth leaves for the top) instead of the
 # RTL, without checkers or coverage, and runs one test (NETLIST_TEST).
-# Every block under the glue is verilated alone into a library. ARGS=--rtl
-# takes modules without a netlist from the RTL instead.
+# Every block under the glue is verilated alone into a library, which both
+# tops share where the netlists are the same. ARGS=--rtl takes modules without
+# a netlist from the RTL instead. Verilator takes the platform's combinational
+# cell models with the flop models of dv/netlist/asap7_flops.v.
 NETLIST_UNIT  ?= $(or $(UNIT),spb_offload_cpl)
 NETLIST_BUILD ?= inline
 NETLIST_TEST  ?= e2e_small64_$(NETLIST_BUILD)

@@ -5,7 +5,7 @@
 
 import argparse
 import concurrent.futures
-import gzip
+import hashlib
 import os
 import random
 import re
@@ -21,11 +21,13 @@ UNITS = ROOT / "dv/netlist/units.txt"
 MACROS = ROOT / "dv/netlist/macros/macros.f"
 BUILD_DIR = Path(os.environ.get("SPB_BUILD_DIR", "build"))
 
+SEQUENTIAL_CELLS = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
 CELL_FILES = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
-              "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
-              "asap7sc7p5t_SIMPLE_RVT_TT_201020.v"]
+              "asap7sc7p5t_OA_RVT_TT_201020.v", SEQUENTIAL_CELLS, "asap7sc7p5t_SIMPLE_RVT_TT_201020.v"]
 
 RESET_CYCLES = 4
+# rst_async_n is the raw reset of a unit that keeps a copy of the synchronizer
+RESETS = ("rst_n", "rst_async_n")
 XCHECK_CYCLES = 64
 COMPARE_CYCLES = 3000
 SIM_TIMEOUT = 1800
@@ -47,15 +49,16 @@ def say(text):
 # Unit list
 # -----------------------------------------------------------------------------
 def read_units():
-    """Unit name to its list of control outputs (name, name[bit] or name[msb])."""
+    """Unit name to its control outputs and held inputs (name, name[bit] or name[msb])."""
     units = {}
     for number, raw in enumerate(UNITS.read_text().splitlines(), start=1):
-        tokens = raw.split("#", 1)[0].split()
+        fields = raw.split("#", 1)[0].split("|")
+        tokens = fields[0].split()
         if not tokens:
             continue
-        if len(tokens) < 2:
-            raise CheckError(f"{UNITS.name}:{number}: a unit needs at least one control output")
-        units[tokens[0]] = tokens[1:]
+        if len(tokens) < 2 or len(fields) > 2:
+            raise CheckError(f"{UNITS.name}:{number}: a unit needs control outputs, then held inputs after one |")
+        units[tokens[0]] = (tokens[1:], fields[1].split() if len(fields) > 1 else [])
     return units
 
 
@@ -111,144 +114,34 @@ def cell_count(unit, summary):
     return int(cells[1])
 
 
-def cell_models(folder):
-    """Copies of the ASAP7 cell models that Icarus can read.
+def cell_models(folder, simulator="icarus"):
+    """The platform's ASAP7 cell models, as the simulator reads them.
 
-    Icarus rejects the edge-sensitive ifnone paths of the sequential models, so
-    the specify blocks are dropped. Their delayed copies of the pins were driven
-    only by the timing checks, so each is tied to its pin instead.
+    Icarus stops at the edge-sensitive ifnone paths of the sequential models,
+    so their copy leaves those lines out. Verilator takes the flow's own flop
+    models and dv/netlist/asap7_flops.v instead of the sequential file.
     """
     platform = Path(os.environ["FLOW_HOME"]) / "platforms/asap7/verilog/stdcell"
+    names = [name for name in CELL_FILES if name != SEQUENTIAL_CELLS]
+    names += [SEQUENTIAL_CELLS] if simulator == "icarus" else ["dff.v"]
+    files = []
+    for name in names:
+        if not (platform / name).exists():
+            raise CheckError(f"cell model {platform / name} missing")
+        files.append(platform / name)
+    if simulator != "icarus":
+        return files + [ROOT / "dv/netlist/asap7_flops.v"]
     folder.mkdir(parents=True, exist_ok=True)
-    copies = []
-    for name in CELL_FILES:
-        source = platform / name
-        if not source.exists():
-            raise CheckError(f"cell model {source} missing")
-        lines, in_specify = [], False
-        for line in source.read_text(errors="replace").splitlines():
-            stripped = line.strip()
-            if stripped.startswith("specify"):
-                in_specify = True
-            if not in_specify:
-                lines.append(line)
-                declared = re.match(r"wire\s+(delayed_\w+(?:\s*,\s*delayed_\w+)*)\s*;", stripped)
-                if declared:
-                    for wire in re.split(r"\s*,\s*", declared[1]):
-                        lines.append(f"\tassign {wire} = {wire[len('delayed_'):]};")
-            if stripped.startswith("endspecify"):
-                in_specify = False
-        copy = folder / name
-        copy.write_text("\n".join(lines) + "\n")
-        copies.append(copy)
-    return copies
-
-
-LIBERTY_FILES = ["asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz", "asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz",
-                 "asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz", "asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib",
-                 "asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz"]
+    copy = folder / SEQUENTIAL_CELLS
+    write_if_changed(copy, "".join(line for line in files[-1].read_text().splitlines(keepends=True)
+                                   if not re.match(r"\s*ifnone\s*\(\s*(posedge|negedge)", line)))
+    return files[:-1] + [copy]
 
 
 def write_if_changed(path, text):
     """Write a generated file only when its text changes, so make can reuse what was built from it."""
     if not path.exists() or path.read_text() != text:
         path.write_text(text)
-
-
-def liberty_groups(text, kind):
-    """(name, body) of every group 'kind (name) { ... }' at the top level of text."""
-    groups = []
-    for match in re.finditer(rf"\b{kind}\s*\(([^)]*)\)\s*\{{", text):
-        depth, index = 1, match.end()
-        while depth:
-            brace = re.compile(r"[{}]").search(text, index)
-            depth += 1 if brace[0] == "{" else -1
-            index = brace.end()
-        groups.append((match[1].strip().strip('"'), text[match.end():index - 1]))
-    return groups
-
-
-def liberty_attribute(body, name):
-    match = re.search(rf"^\s*{name}\s*:\s*\"?([^\";]*)\"?\s*;", body, re.MULTILINE)
-    return match[1].strip() if match else None
-
-
-def liberty_expression(function):
-    """A Liberty function in Verilog operators."""
-    text = function.replace("!", "~").replace("*", "&").replace("+", "|")
-    if re.search(r"[^\w\s~&|^()]", text):
-        raise CheckError(f"cannot translate the Liberty function '{function}'")
-    return text
-
-
-def liberty_models(folder):
-    """Behavioural models of the ASAP7 cells, written from the Liberty functions.
-
-    Verilator runs these far faster than the platform's UDP models, because
-    every cell flattens into plain assignments. Flops and latches follow their
-    ff and latch groups; clock-gating cells are left out, as synthesis does not
-    use them.
-    """
-    library = Path(os.environ["FLOW_HOME"]) / "platforms/asap7/lib/NLDM"
-    folder.mkdir(parents=True, exist_ok=True)
-    modules = ["// Generated by netlist.py from the ASAP7 Liberty views", "`timescale 1ns/10ps", ""]
-    for name in LIBERTY_FILES:
-        source = library / name
-        if not source.exists():
-            raise CheckError(f"Liberty view {source} missing")
-        text = gzip.open(source, "rt").read() if name.endswith(".gz") else source.read_text()
-        for cell, body in liberty_groups(text, "cell"):
-            if "clock_gating_integrated_cell" in body or "statetable" in body:
-                continue
-            pins = [(pin, liberty_attribute(pin_body, "direction"), liberty_attribute(pin_body, "function"))
-                    for pin, pin_body in liberty_groups(body, "pin")]
-            ports = [pin for pin, direction, _ in pins if direction in ("input", "output")]
-            lines = [f"module {cell} ({', '.join(ports)});"]
-            lines += [f"  {direction} {pin};" for pin, direction, _ in pins if direction in ("input", "output")]
-            for kind in ("ff", "latch"):
-                for variables, group in liberty_groups(body, kind):
-                    state, inverse = [variable.strip() for variable in variables.split(",")]
-                    lines += [f"  reg {state};", f"  wire {inverse} = ~{state};"]
-                    clear = liberty_attribute(group, "clear")
-                    preset = liberty_attribute(group, "preset")
-                    both = liberty_attribute(group, "clear_preset_var1")
-                    asynchronous = []
-                    if clear:
-                        lines.append(f"  wire clear_{state} = {liberty_expression(clear)};")
-                        asynchronous.append(f"clear_{state}")
-                    if preset:
-                        lines.append(f"  wire preset_{state} = {liberty_expression(preset)};")
-                        asynchronous.append(f"preset_{state}")
-                    if kind == "ff":
-                        clock = liberty_expression(liberty_attribute(group, "clocked_on"))
-                        lines.append(f"  wire clock_{state} = {clock};")
-                        events = " or ".join(f"posedge {signal}" for signal in [f"clock_{state}"] + asynchronous)
-                        lines.append(f"  always @({events})")
-                        load = f"{state} <= {liberty_expression(liberty_attribute(group, 'next_state'))};"
-                    else:
-                        lines.append("  always @*")
-                        enable = liberty_expression(liberty_attribute(group, "enable"))
-                        load = f"if ({enable}) {state} = {liberty_expression(liberty_attribute(group, 'data_in'))};"
-                    arrow = "<=" if kind == "ff" else "="
-                    branches = []
-                    if clear and preset:
-                        value = "1'b1" if both == "H" else "1'b0"
-                        branches.append(f"if (clear_{state} && preset_{state}) {state} {arrow} {value};")
-                    if clear:
-                        branches.append(f"if (clear_{state}) {state} {arrow} 1'b0;")
-                    if preset:
-                        branches.append(f"if (preset_{state}) {state} {arrow} 1'b1;")
-                    lines.append("    " + " else ".join(branches + [load]))
-            for pin, direction, function in pins:
-                if direction == "output":
-                    if not function:
-                        raise CheckError(f"{cell}: output {pin} has no function")
-                    lines.append(f"  assign {pin} = {liberty_expression(function)};")
-            lines += ["endmodule", ""]
-            modules += lines
-    path = folder / "asap7_cells.v"
-    write_if_changed(path, "\n".join(modules))
-    return [path]
 
 
 def macro_models():
@@ -281,36 +174,42 @@ def top_ports(netlist, unit):
 
 
 def control_bits(unit, ports, controls):
-    """Expressions of the control outputs that must be known, with their labels."""
-    widths = {name: width for direction, name, width in ports if direction == "output"}
-    checks = []
-    for control in controls:
-        match = re.fullmatch(r"(\w+)(?:\[(\d+|msb)\])?", control)
-        if not match or match[1] not in widths:
-            raise CheckError(f"{unit}: control output '{control}' is not an output of the netlist")
-        name, bit = match[1], match[2]
-        if bit is None:
-            checks.append((control, name))
-        else:
-            index = widths[name] - 1 if bit == "msb" else int(bit)
-            if index >= widths[name]:
+    """Expressions of the control outputs that must be known, with their labels,
+    and the held inputs as (name, bit or None)."""
+    widths = {name: (direction, width) for direction, name, width in ports}
+    checks, held = [], []
+    for direction, names in zip(("output", "input"), controls):
+        for control in names:
+            match = re.fullmatch(r"(\w+)(?:\[(\d+|msb)\])?", control)
+            if not match or widths.get(match[1], ("",))[0] != direction or match[1] in RESETS:
+                raise CheckError(f"{unit}: '{control}' is not a control {direction} of the netlist")
+            name, bit = match[1], match[2]
+            width = widths[name][1]
+            index = None if bit is None else width - 1 if bit == "msb" else int(bit)
+            if index is not None and index >= width:
                 raise CheckError(f"{unit}: '{control}' is past the width of {name}")
-            checks.append((control, f"{name}[{index}]"))
-    return checks
+            if direction == "input":
+                held.append((name, index))
+            else:
+                checks.append((control, name if index is None else f"{name}[{index}]"))
+    return checks, held
 
 
-def testbench(unit, ports, checks, mode, cycles):
+def testbench(unit, ports, checks, held, mode, cycles):
     """One testbench for both modes and both simulators.
 
-    xcheck holds every input but the reset at zero. compare applies the lines
-    of stimulus.txt, one cycle each, and writes every output to outputs.txt.
-    Inputs change on the falling edge and outputs are sampled just before it.
+    xcheck drives every input from X, except the resets and the held inputs
+    (or bits), which stay at zero. compare applies the lines of stimulus.txt,
+    one cycle each, and writes every output to outputs.txt. Inputs change on
+    the falling edge and outputs are sampled just before it.
     """
     inputs = [(name, width) for direction, name, width in ports if direction == "input" and name != "clk"]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
     text = ["`timescale 1ns/10ps", "module spb_netlist_tb;", "  reg clk = 1'b0;"]
+    whole = {name for name, bit in held if bit is None}
     for name, width in inputs:
-        text.append(f"  reg [{width - 1}:0] {name} = {width}'d0;")
+        unknown = mode == "xcheck" and name not in RESETS and name not in whole
+        text.append(f"  reg [{width - 1}:0] {name} = {width}'{'bx' if unknown else 'd0'};")
     for name, width in outputs:
         text.append(f"  wire [{width - 1}:0] {name};")
     text += ["  integer cycle;", "  integer unknown;", "  integer stimulus;", "  integer response;",
@@ -329,9 +228,11 @@ def testbench(unit, ports, checks, mode, cycles):
 
     text += ["  initial begin", "    unknown = 0;", "    rst_n = 1'b0;"]
     if mode == "xcheck":
+        text += [f"    {name}[{bit}] = 1'b0;" for name, bit in held if bit is not None]
         text += [f"    for (cycle = -{RESET_CYCLES}; cycle < {cycles}; cycle = cycle + 1) begin",
                  "      @(negedge clk);",
                  "      if (cycle == 0) rst_n = 1'b1;",
+                 *(["      if (cycle == -2) rst_async_n = 1'b1;"] if "rst_async_n" in dict(inputs) else []),
                  "      if (cycle >= -2) check_controls;",
                  "    end"]
         for name, width in outputs:
@@ -413,11 +314,11 @@ def icarus(unit, folder, netlist, cells, macros):
 def verilator_netlist(unit, folder, netlist, cells, macros):
     """Build and run the same testbench on the netlist in Verilator."""
     model = folder / "obj"
-    command = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    command = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN",
                "--x-initial", "0", "--x-assign", "0", "--top-module", "spb_netlist_tb",
                "-Mdir", str(model.resolve()), "-j", "2"] + VERILATOR_OPT
     command += [str((folder / "tb.v").resolve()), str(netlist)]
-    command += [str(path.resolve()) for path in liberty_models(BUILD_DIR / "netlist" / "liberty") + macros]
+    command += [str(path.resolve()) for path in cell_models(None, "verilator") + macros]
     _, build_seconds, build_peak = run(command, folder, folder / "verilator.log", timeout=3600)
     text, seconds, peak = run([str((model / "Vspb_netlist_tb").resolve())], folder, folder / "sim.log")
     figures = (f"Verilator build {build_seconds:.0f} s {build_peak:.2f} GB, "
@@ -535,8 +436,8 @@ def xcheck(unit, controls, options, cells, macros):
     else:
         (netlist, count), extra = synthesize(unit, options.reuse), []
     ports = top_ports(netlist, unit)
-    checks = control_bits(unit, ports, controls)
-    (folder / "tb.v").write_text(testbench(unit, ports, checks, "xcheck", XCHECK_CYCLES))
+    checks, held = control_bits(unit, ports, controls)
+    (folder / "tb.v").write_text(testbench(unit, ports, checks, held, "xcheck", XCHECK_CYCLES))
     text, figures = icarus(unit, folder, netlist, extra + cells, macros)
     result = re.search(r"^XCHECK (\d+) unknown", text, re.MULTILINE)
     if not result:
@@ -570,8 +471,8 @@ def compare(unit, controls, options, cells, macros):
     rtl_folder = folder / "rtl"
     rtl_folder.mkdir(parents=True, exist_ok=True)
     ports = top_ports(netlist, unit)
-    checks = control_bits(unit, ports, controls)
-    bench = testbench(unit, ports, checks, "compare", 0)
+    checks, _ = control_bits(unit, ports, controls)
+    bench = testbench(unit, ports, checks, [], "compare", 0)
     (folder / "tb.v").write_text(bench)
 
     # Stimulus: random inputs, a reset at the start and one in mid-run
@@ -581,7 +482,7 @@ def compare(unit, controls, options, cells, macros):
     for cycle in range(options.cycles):
         values = []
         for name, width in inputs:
-            if name == "rst_n":
+            if name in RESETS:
                 low = cycle < RESET_CYCLES or options.cycles // 2 <= cycle < options.cycles // 2 + 2
                 values.append("0" if low else "1")
             else:
@@ -593,7 +494,7 @@ def compare(unit, controls, options, cells, macros):
     # RTL with Verilator, through the same macro mapping as the netlist. Its
     # state starts at zero, because synthesis ties a register that only ever
     # loads a constant (the low bits of an aligned address) to that constant.
-    command = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    command = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN",
                "--x-initial", "0", "--x-assign", "0", "-O1", "+define+SPB_SYNTH_MACROS",
                "--top-module", "spb_netlist_tb", "-Mdir", str((rtl_folder / "obj").resolve()), "-j", "2",
                str((folder / "tb.v").resolve())]
@@ -609,7 +510,7 @@ def compare(unit, controls, options, cells, macros):
         raise CheckError(f"{unit}: {len(expected)} RTL and {len(actual)} netlist output lines "
                          f"for {options.cycles} cycles")
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
-    control_names = {re.match(r"\w+", control)[0] for control in controls}
+    control_names = {re.match(r"\w+", control)[0] for control in controls[0]}
     mismatches, unknown, compared, toggles, wrong = {}, 0, 0, 0, 0
     previous = None
     for cycle, (rtl_line, gate_line) in enumerate(zip(expected, actual)):
@@ -686,12 +587,20 @@ def block_libraries(top, files, models, folder, options):
     blocks = blocks[-1:] + blocks[:-1]
 
     def build(block):
-        obj = (folder / "blocks" / block).resolve()
-        obj.mkdir(parents=True, exist_ok=True)
         sources = sorted({owner[name] for name in subtree(block)})
-        command = ["verilator", "--cc", "--build", "--lib-create", f"{block}_lib", "--top-module", block,
-                   "-Mdir", str(obj), "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique",
-                   "--x-assign", "unique", "-j", "1"] + VERILATOR_OPT
+        options_text = ["--cc", "--build", "--lib-create", f"{block}_lib", "--top-module", block, "-Wno-fatal",
+                        "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN", "--x-initial", "unique", "--x-assign",
+                        "unique", "-j", "1"] + VERILATOR_OPT
+        # Both tops share a library built from the same netlists and models
+        digest = hashlib.sha1(" ".join(options_text).encode())
+        for path in sources + [path.resolve() for path in models]:
+            digest.update(path.read_bytes())
+        obj = (BUILD_DIR / "netlist" / "blocks" / f"{block}-{digest.hexdigest()[:12]}").resolve()
+        obj.mkdir(parents=True, exist_ok=True)
+        if (obj / f"lib{block}_lib.a").exists() and (obj / f"{block}.sv").exists():
+            say(f"top {top}: block {block} reused from {obj.name}")
+            return (block, obj / f"{block}.sv", obj / f"lib{block}_lib.a"), 0.0, 0.0
+        command = ["verilator", "-Mdir", str(obj)] + options_text
         command += [str(path) for path in sources] + [str(path.resolve()) for path in models]
         _, seconds, peak = run(command, ROOT, folder / f"block_{block}.log", timeout=TOP_BUILD_TIMEOUT)
         say(f"top {top}: block {block} built in {seconds:.0f} s, peak {peak:.1f} GB")
@@ -734,9 +643,9 @@ def top_test(options, macros):
 
     # Harness model from the netlist, without checkers or coverage
     model = (folder / "obj").resolve()
-    cells = liberty_models(BUILD_DIR / "netlist" / "liberty")
+    cells = cell_models(None, "verilator")
     harness = sorted((ROOT / "dv/harness").glob("*.cpp")) + sorted((ROOT / "dv/model").glob("*.cpp"))
-    flags = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
+    flags = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN", "--x-initial", "unique", "--x-assign", "unique",
              "+define+SPB_SYNTH_MACROS"]
     command = ["verilator", "--cc", "--exe", "--top-module", top, "-Mdir", str(model)] + flags
     for include in ("dv/harness", "sw", "dv/model", "dv/tb/common"):
