@@ -25,6 +25,7 @@ SEQUENTIAL_CELLS = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
 CELL_FILES = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
               "asap7sc7p5t_OA_RVT_TT_201020.v", SEQUENTIAL_CELLS, "asap7sc7p5t_SIMPLE_RVT_TT_201020.v"]
 
+TOPS = ("spb_offload", "spb_inline")
 RESET_CYCLES = 4
 # rst_async_n is the raw reset of a unit that keeps a copy of the synchronizer
 RESETS = ("rst_n", "rst_async_n")
@@ -349,6 +350,18 @@ def netlist_files(sources):
     return [file.resolve() for file in files]
 
 
+def netlist_tree(files):
+    """The file that defines each module of the netlists, and each module's child modules."""
+    owner, bodies = {}, {}
+    for path in files:
+        for name, body in re.findall(r"^module\s+(\S+?)\s*\((.*?)^endmodule", path.read_text(errors="replace"),
+                                     re.MULTILINE | re.DOTALL):
+            owner[name], bodies[name] = path, body
+    children = {name: {child for child in re.findall(r"^\s+(\w+)\s+(?:\\\S+|\w+)\s*\(", body, re.MULTILINE)
+                       if child in bodies and child != name} for name, body in bodies.items()}
+    return owner, children
+
+
 def hierarchy_cells(files, top):
     """Standard cells under top, counting every instance of a netlist module."""
     bodies = {}
@@ -422,36 +435,89 @@ def unparameterized(files, folder):
 # -----------------------------------------------------------------------------
 # Start-from-X check
 # -----------------------------------------------------------------------------
-def xcheck(unit, controls, options, cells, macros):
+def xcheck(unit, controls, options, cells, macros, units):
+    """Start the unit from X; return the verdict, a summary and the last output values.
+
+    With --netlists, the unit takes its blocks from the given netlists, and
+    every block named by --stubs is first checked alone and then entered as a
+    stub. A stub drives the control outputs with the values its own check
+    ended on and every other output at X, and counts each cycle after reset
+    in which one of its held inputs is not zero.
+    """
     folder = BUILD_DIR / "netlist" / unit / "xcheck"
     folder.mkdir(parents=True, exist_ok=True)
+    stubs, notes = [], []
     if options.netlists:
-        # Block netlists of a top, with the unit's own among them
-        files = unparameterized(netlist_files(options.netlists), folder / "netlists")
-        owner = [path for path in files if re.search(rf"^module {unit}\(", path.read_text(), re.MULTILINE)]
-        if not owner:
+        files = unparameterized(netlist_files(options.netlists), BUILD_DIR / "netlist" / "xcheck_netlists")
+        owner, children = netlist_tree(files)
+        if unit not in owner:
             raise CheckError(f"{unit}: no module {unit} in the netlist files")
-        netlist, extra = owner[0], [path for path in files if path != owner[0]]
-        count = hierarchy_cells(files, unit)
+        kept, stubbed = set(), []
+
+        def walk(name):
+            if name != unit and name in options.stubs:
+                stubbed.append(name)
+                return
+            kept.add(name)
+            for child in children[name]:
+                walk(child)
+
+        walk(unit)
+        for name in sorted(set(stubbed)):
+            if name not in units:
+                raise CheckError(f"{unit}: stub {name} is not in the unit list")
+            passed, summary, values = xcheck(name, units[name], options, cells, macros, units)
+            say(f"{'PASS' if passed else 'FAIL'} xcheck {summary}")
+            if not passed:
+                raise CheckError(f"{unit}: stub {name} failed its own check")
+            stubs.append(stub_model(name, top_ports(owner[name], name), units[name], values, folder))
+        netlist = owner[unit]
+        extra = sorted({owner[name] for name in kept} - {netlist})
+        count = hierarchy_cells([owner[name] for name in kept], unit)
+        if stubbed:
+            notes.append(f"{len(stubbed)} stub instances of {' '.join(sorted(set(stubbed)))}")
+    elif unit in TOPS:
+        raise CheckError(f"{unit}: a top is checked from its block netlists (--netlists)")
     else:
         (netlist, count), extra = synthesize(unit, options.reuse), []
     ports = top_ports(netlist, unit)
     checks, held = control_bits(unit, ports, controls)
     (folder / "tb.v").write_text(testbench(unit, ports, checks, held, "xcheck", XCHECK_CYCLES))
-    text, figures = icarus(unit, folder, netlist, extra + cells, macros)
+    text, figures = icarus(unit, folder, netlist, extra + stubs + cells, macros)
     result = re.search(r"^XCHECK (\d+) unknown", text, re.MULTILINE)
     if not result:
         raise CheckError(f"{unit}: no XCHECK line in {folder / 'vvp.log'}")
-    data_unknown = 0
-    for name, value in re.findall(r"^OUT (\w+) ([01xz]+)$", text, re.MULTILINE):
-        data_unknown += value.count("x") + value.count("z")
+    values = dict(re.findall(r"^OUT (\w+) ([01xz]+)$", text, re.MULTILINE))
+    data_unknown = sum(value.count("x") + value.count("z") for value in values.values())
     unknown = [line for line in text.splitlines() if line.startswith("XOUT")]
     names = sorted({line.split()[1] for line in unknown})
-    summary = (f"{unit}: {count} cells, {len(checks)} control outputs, {figures}, "
-               f"{data_unknown} other output bits unknown after {XCHECK_CYCLES} idle cycles")
-    if unknown:
-        return False, f"{summary}; unknown after reset: {' '.join(names)}"
-    return True, summary
+    busy = sorted({" ".join(line.split()[1:3]) for line in text.splitlines() if line.startswith("STUBIN")})
+    summary = (f"{unit}: {count} cells{''.join(', ' + note for note in notes)}, {len(checks)} control outputs, "
+               f"{figures}, {data_unknown} other output bits unknown after {XCHECK_CYCLES} idle cycles")
+    if unknown or busy:
+        return False, f"{summary}; unknown after reset: {' '.join(names) or 'none'}; stub inputs not zero: " \
+                      f"{', '.join(busy) or 'none'}", values
+    return True, summary, values
+
+
+def stub_model(module, ports, controls, values, folder):
+    """A stand-in for a block that passed its own check, written into folder."""
+    outputs = {re.match(r"\w+", name)[0] for name in controls[0]}
+    held = {re.match(r"\w+", name)[0] for name in controls[1]}
+    lines = [f"module {module} ({', '.join(name for _, name, _ in ports)});"]
+    for direction, name, width in ports:
+        lines.append(f"  {direction} [{width - 1}:0] {name};")
+    for direction, name, width in ports:
+        if direction == "output":
+            value = f"{width}'b{values[name]}" if name in outputs else f"{{{width}{{1'bx}}}}"
+            lines.append(f"  assign {name} = {value};")
+    for name in sorted(held):
+        lines += [f"  always @(negedge clk) if (rst_n === 1'b1 && {name} !== 0)",
+                  f"    $display(\"STUBIN %m {name} %b\", {name});"]
+    lines += ["endmodule", ""]
+    path = folder / f"stub_{module}.v"
+    write_if_changed(path, "\n".join(lines))
+    return path
 
 
 # -----------------------------------------------------------------------------
@@ -563,27 +629,19 @@ def block_libraries(top, files, models, folder, options):
     and the glue instantiates the wrappers. Returns (block, wrapper,
     archive) per block, the seconds and the peak memory in GB.
     """
-    owner, bodies = {}, {}
-    for path in files:
-        for name, body in re.findall(r"^module\s+(\S+?)\s*\((.*?)^endmodule", path.read_text(),
-                                     re.MULTILINE | re.DOTALL):
-            owner[name], bodies[name] = path, body
-
-    def children(name):
-        found = set(re.findall(r"^\s+(\w+)\s+(?:\\\S+|\w+)\s*\(", bodies[name], re.MULTILINE))
-        return {child for child in found if child in bodies and child != name}
+    owner, tree = netlist_tree(files)
 
     def subtree(name):
         names = {name}
-        for child in children(name):
+        for child in tree[name]:
             names |= subtree(child)
         return names
 
-    if top not in bodies:
+    if top not in owner:
         raise CheckError(f"no module {top} in the netlist files")
     # The smallest block goes first to show the libraries link early, then the
     # largest, so the longest builds overlap
-    blocks = sorted(children(top), key=lambda name: -len(bodies[name]))
+    blocks = sorted(tree[top], key=lambda name: -owner[name].stat().st_size)
     blocks = blocks[-1:] + blocks[:-1]
 
     def build(block):
@@ -710,6 +768,8 @@ def main():
     parser.add_argument("--netlists", nargs="+", default=[],
                         help="netlist files (of the top, or of one unit and its blocks in xcheck), folders "
                              "of them or lists of their paths; xcheck then synthesizes nothing")
+    parser.add_argument("--stubs", nargs="+", default=[],
+                        help="xcheck with --netlists: blocks checked alone and entered as stubs")
     parser.add_argument("--rtl", action="store_true",
                         help="top mode: take modules absent from the netlists from the RTL (a partial netlist top)")
     parser.add_argument("--test", default="e2e_small64_inline", help="harness test of the top mode")
@@ -737,7 +797,7 @@ def main():
     try:
         need_tools(["iverilog", "vvp", "yosys"] + (["verilator"] if options.mode == "compare" else []))
         units = read_units()
-        chosen = options.units or (list(units) if options.mode == "xcheck" else [])
+        chosen = options.units or ([unit for unit in units if unit not in TOPS] if options.mode == "xcheck" else [])
         if not chosen:
             raise CheckError("compare needs a unit")
         for unit in chosen:
@@ -751,8 +811,10 @@ def main():
 
     for unit in chosen:
         try:
-            check = xcheck if options.mode == "xcheck" else compare
-            passed, summary = check(unit, units[unit], options, cells, macros)
+            if options.mode == "xcheck":
+                passed, summary, _ = xcheck(unit, units[unit], options, cells, macros, units)
+            else:
+                passed, summary = compare(unit, units[unit], options, cells, macros)
         except CheckError as error:
             passed, summary = False, str(error)
         say(f"{'PASS' if passed else 'FAIL'} {options.mode} {summary}")
