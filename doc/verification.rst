@@ -504,3 +504,41 @@ README, Measured Results.
      - make xcheck on 28 units, which hold every block of both tops; the glue was not
        started from X
      - partly
+
+7.1 Gate-Level Simulation
+-------------------------
+
+The gate-level runs simulate the netlists of ``make synth`` with the platform's ASAP7
+cell models and the RAM macro models of dv/netlist/macros. Icarus reads the platform's
+cell models unchanged, except that the edge-sensitive ``ifnone`` lines of the sequential
+file are left out, because Icarus does not accept them. Verilator reads the platform's
+combinational models with the flop models of dv/netlist/asap7_flops.v. The platform's
+reset flop is not used there, because in Verilator it passes its new value to a flop
+that it drives directly in the same clock edge, so the reset synchronizer of the DMA
+ended its reset one cycle early against the RTL.
+
+``make xcheck`` starts every flop at X and holds rst_n low for four cycles. A unit that
+keeps its own copy of the reset synchronizer gets its raw reset (rst_async_n) two
+cycles before rst_n, as in the tops. Every other input is X during and after reset,
+except the held inputs that dv/netlist/units.txt lists for the unit. These are the
+valids, readies, strobes and register levels that the driving unit resets, so they are
+the inputs that the Interface Specification (Section 7) and the handshake rules require
+to be known. They stay at zero. Every listed control output must be known from the
+second reset cycle up to the 64th idle cycle after reset. An output that only
+qualifies a valid, ready or grant is data and is not listed.
+
+A top is checked from its block netlists (``ARGS="--netlists ..."``). Icarus needs
+about 10 KB per cell to compile a netlist, so the whole Inline top (4.4 million cells)
+would need about 45 GB. The lane blocks, which the tops hold eight or sixteen times,
+are therefore named with ``--stubs``. Each is first checked alone from its own block
+netlist and then enters the top as a stub. The stub drives its control outputs at the
+values that its own check ended with and every other output at X, and the check fails
+if a held input of a stub is unknown after reset. Every other block and the glue are
+simulated from their netlists and started from X. The check covers the top at rest
+after reset, because the stubs stand for lanes that receive no work. The lanes' own
+checks hold their output readies at zero, while the glue drives them high at rest.
+
+``make netlist_top`` builds the harness of one top in Verilator from the block netlists.
+Every block is verilated alone into a library, and the two tops share the libraries of
+the blocks whose netlists are the same. The harness runs without checkers or coverage,
+from the random initial state of ``+verilator+rand+reset+2``.

@@ -441,8 +441,8 @@ def xcheck(unit, controls, options, cells, macros, units):
     With --netlists, the unit takes its blocks from the given netlists, and
     every block named by --stubs is first checked alone and then entered as a
     stub. A stub drives the control outputs with the values its own check
-    ended on and every other output at X, and counts each cycle after reset
-    in which one of its held inputs is not zero.
+    ended on and every other output at X, and reports each cycle after reset
+    in which one of its held inputs is unknown.
     """
     folder = BUILD_DIR / "netlist" / unit / "xcheck"
     folder.mkdir(parents=True, exist_ok=True)
@@ -495,7 +495,7 @@ def xcheck(unit, controls, options, cells, macros, units):
     summary = (f"{unit}: {count} cells{''.join(', ' + note for note in notes)}, {len(checks)} control outputs, "
                f"{figures}, {data_unknown} other output bits unknown after {XCHECK_CYCLES} idle cycles")
     if unknown or busy:
-        return False, f"{summary}; unknown after reset: {' '.join(names) or 'none'}; stub inputs not zero: " \
+        return False, f"{summary}; unknown after reset: {' '.join(names) or 'none'}; stub inputs unknown: " \
                       f"{', '.join(busy) or 'none'}", values
     return True, summary, values
 
@@ -512,7 +512,7 @@ def stub_model(module, ports, controls, values, folder):
             value = f"{width}'b{values[name]}" if name in outputs else f"{{{width}{{1'bx}}}}"
             lines.append(f"  assign {name} = {value};")
     for name in sorted(held):
-        lines += [f"  always @(negedge clk) if (rst_n === 1'b1 && {name} !== 0)",
+        lines += [f"  always @(negedge clk) if (rst_n === 1'b1 && ^{name} === 1'bx)",
                   f"    $display(\"STUBIN %m {name} %b\", {name});"]
     lines += ["endmodule", ""]
     path = folder / f"stub_{module}.v"
