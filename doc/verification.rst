@@ -496,13 +496,15 @@ README, Measured Results.
        finish detailed routing, and the other units were not laid out
      - listed miss
    * - Synthesized netlist passes one top-level test
-     - make netlist_top: e2e_small64_inline passed on the Inline top built from its
-       block netlists, synthesized from the RTL before the page table. The Offload top
-       was not built
-     - partly
+     - make netlist_top: e2e_small64_inline passed on the Inline top and
+       e2e_small64_offload on the Offload top, each built from its block netlists
+       (Section 7.1). Only these two tests were run on the netlists
+     - outside CI
    * - Netlist started from X leaves reset with every control output known
-     - make xcheck on 28 units, which hold every block of both tops; the glue was not
-       started from X
+     - make xcheck: both tops pass, each with its glue and single blocks from X and the
+       lane blocks as stubs (Section 7.1). The whole tops were not run, and two units
+       (spb_job_router, spb_profile_mgr) fail alone with a ready that follows the
+       request fields while no request is made
      - partly
 
 7.1 Gate-Level Simulation
@@ -527,10 +529,11 @@ to be known. They stay at zero. Every listed control output must be known from t
 second reset cycle up to the 64th idle cycle after reset. An output that only
 qualifies a valid, ready or grant is data and is not listed.
 
-A top is checked from its block netlists (``ARGS="--netlists ..."``). Icarus needs
-about 10 KB per cell to compile a netlist, so the whole Inline top (4.4 million cells)
-would need about 45 GB. The lane blocks, which the tops hold eight or sixteen times,
-are therefore named with ``--stubs``. Each is first checked alone from its own block
+A top is checked from its block netlists (``ARGS="--netlists ..."``). Icarus took
+7.8 GB to compile the 822,301 cells of the Inline top check (make xcheck), about
+9.5 KB per cell, so the whole Inline top (4,410,125 cells) would need about 42 GB, more
+than the 24 GB of the build machines. The whole tops were not started. The lane blocks,
+which the tops hold eight or sixteen times, are named with ``--stubs`` instead. Each is first checked alone from its own block
 netlist and then enters the top as a stub. The stub drives its control outputs at the
 values that its own check ended with and every other output at X, and the check fails
 if a held input of a stub is unknown after reset. Every other block and the glue are

@@ -475,7 +475,7 @@ def xcheck(unit, controls, options, cells, macros, units):
         extra = sorted({owner[name] for name in kept} - {netlist})
         count = hierarchy_cells([owner[name] for name in kept], unit)
         if stubbed:
-            notes.append(f"{len(stubbed)} stub instances of {' '.join(sorted(set(stubbed)))}")
+            notes.append(f"stubs for {' '.join(sorted(set(stubbed)))}")
     elif unit in TOPS:
         raise CheckError(f"{unit}: a top is checked from its block netlists (--netlists)")
     else:
