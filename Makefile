@@ -204,7 +204,9 @@ synth pnr:
 # a control output still unknown after reset (UNIT, or every listed unit). The
 # stimulus, outputs and logs go in the build folder's netlist folder. A unit is
 # synthesized with its default parameters, and ARGS="--netlists <files>" checks
-# given block netlists of a top instead. ARGS=--reuse keeps a netlist in
+# given block netlists of a top instead. The tops are checked only that way,
+# with the lane blocks as stubs (ARGS="--netlists <files> --stubs <blocks>"),
+# and not in the run of every unit. ARGS=--reuse keeps a netlist in
 # SYN_WORK that is newer than the RTL, and ARGS=--simulator=verilator runs the
 # netlist of make netlist in Verilator.
 # make netlist_top builds the harness of one top (NETLIST_BUILD) in Verilator
