@@ -502,9 +502,9 @@ README, Measured Results.
      - outside CI
    * - Netlist started from X leaves reset with every control output known
      - make xcheck: both tops pass, each with its glue and single blocks from X and the
-       lane blocks as stubs (Section 7.1). The whole tops were not run, and two units
-       (spb_job_router, spb_profile_mgr) fail alone with a ready that follows the
-       request fields while no request is made
+       lane blocks as stubs (Section 7.1). The whole tops were not run, and three
+       units (spb_job_router, spb_profile_mgr, spb_layer_sched) fail alone with readies
+       that follow the request fields while no request is made
      - partly
 
 7.1 Gate-Level Simulation
