@@ -49,9 +49,7 @@ module spb_decision
   // Edge context
   // ---------------------------------------------------------------------------
   // Each cycle looks up the next eight U entries in C2V and takes the C2V
-  // entries of the same indices. A C2V entry whose symbol U also lists is kept:
-  // its cost is never below that of the U candidate of the same symbol, which
-  // comes first in listed order, so it cannot change the decision.
+  // entries of the same indices.
   spb_entry_t [NM_MAX-1:0] ctx_u_entry_q;
   spb_entry_t [NM_MAX-1:0] ctx_c_entry_q;
   logic [COST_W-1:0]       ctx_u_comp_q;
@@ -105,15 +103,12 @@ module spb_decision
   end
 
   // ---------------------------------------------------------------------------
-  // Symbol lookup
+  // Symbol compare
   // ---------------------------------------------------------------------------
-  logic [SLOTS-1:0]              slot_live;
-  logic [SLOTS-1:0][NM_MAX-1:0]  match;
-  logic [SLOTS-1:0]              hit;
-  logic [SLOTS-1:0][COST_W-1:0]  found_cost;
-  spb_cand_operand_t [SLOTS-1:0]          u_operand;
-  spb_cand_t [SLOTS-1:0]             c_operand;
-  spb_entry_t [SLOTS-1:0]        c_chunk;
+  logic [SLOTS-1:0]             slot_live;
+  logic [SLOTS-1:0][NM_MAX-1:0] match;
+  spb_cand_t [SLOTS-1:0]        c_operand;
+  spb_entry_t [SLOTS-1:0]       c_chunk;
 
   always_comb begin
     c_chunk = ctx_c_entry_q[SLOTS-1:0];
@@ -124,19 +119,10 @@ module spb_decision
     end
 
     for (int i = 0; i < SLOTS; i++) begin
-      slot_live[i]  = ctx_feed && (i < int'(ctx_left_q));
-      found_cost[i] = '0;
+      slot_live[i] = ctx_feed && (i < int'(ctx_left_q));
       for (int k = 0; k < NM_MAX; k++) begin
         match[i][k] = ctx_c_live_q[k] && (ctx_u_entry_q[i].sym == ctx_c_entry_q[k].sym);
-        found_cost[i] |= match[i][k] ? ctx_c_entry_q[k].cost : '0;
       end
-      hit[i] = |match[i];
-
-      u_operand[i].valid    = slot_live[i];
-      u_operand[i].sym      = ctx_u_entry_q[i].sym;
-      u_operand[i].base     = ctx_u_entry_q[i].cost;
-      u_operand[i].other    = found_cost[i];
-      u_operand[i].use_comp = !hit[i];
 
       c_operand[i].valid = slot_live[i];
       c_operand[i].sym   = c_chunk[i].sym;
@@ -145,182 +131,255 @@ module spb_decision
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: operands
+  // Stage 1: compare results
   // ---------------------------------------------------------------------------
-  spb_cand_operand_t [SLOTS-1:0] op_u_q1;
-  spb_cand_t [SLOTS-1:0]    op_c_q1;
-  logic [COST_W-1:0]    op_u_comp_q1;
-  logic [COST_W-1:0]    op_c_comp_q1;
-  logic                 op_first_q1;
-  logic                 op_last_q1;
-  spb_edge_tag_t        op_tag_q1;
+  // The C2V costs are copied beside the match bits, because the next edge can
+  // load the context while the last chunk of this one is still in stage 1.
+  logic [SLOTS-1:0][NM_MAX-1:0]  look_match_q1;
+  logic [SLOTS-1:0]              look_live_q1;
+  spb_entry_t [SLOTS-1:0]        look_u_entry_q1;
+  spb_cand_t [SLOTS-1:0]         look_c_q1;
+  logic [NM_MAX-1:0][COST_W-1:0] look_c_cost_q1;
+  logic [COST_W-1:0]             look_u_comp_q1;
+  logic [COST_W-1:0]             look_c_comp_q1;
+  logic                          look_first_q1;
+  logic                          look_last_q1;
+  spb_edge_tag_t                 look_tag_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_u_q1     <= '0;
-      op_c_q1     <= '0;
-      op_first_q1 <= 1'b0;
-      op_last_q1  <= 1'b0;
+      look_live_q1  <= '0;
+      look_c_q1     <= '0;
+      look_first_q1 <= 1'b0;
+      look_last_q1  <= 1'b0;
     end else if (advance) begin
-      op_u_q1     <= u_operand;
-      op_c_q1     <= c_operand;
-      op_first_q1 <= ctx_feed && ctx_first_q;
-      op_last_q1  <= ctx_feed && ctx_last;
+      look_live_q1  <= slot_live;
+      look_c_q1     <= c_operand;
+      look_first_q1 <= ctx_feed && ctx_first_q;
+      look_last_q1  <= ctx_feed && ctx_last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      op_u_comp_q1 <= ctx_u_comp_q;
-      op_c_comp_q1 <= ctx_c_comp_q;
+      look_u_comp_q1 <= ctx_u_comp_q;
+      look_c_comp_q1 <= ctx_c_comp_q;
+    end
+    if (advance && ctx_feed) begin
+      look_match_q1   <= match;
+      look_u_entry_q1 <= ctx_u_entry_q[SLOTS-1:0];
+      for (int k = 0; k < NM_MAX; k++) begin
+        look_c_cost_q1[k] <= ctx_c_entry_q[k].cost;
+      end
     end
     if (advance && ctx_feed && ctx_last) begin
-      op_tag_q1 <= ctx_tag_q;
+      look_tag_q1 <= ctx_tag_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: candidate costs
+  // Matched costs
   // ---------------------------------------------------------------------------
-  spb_cand_t [SLOTS-1:0]   cost_u;
-  spb_cand_t [SLOTS-1:0]   cost_c;
-  spb_cand_t [SLOTS-1:0]   cost_u_q2;
-  spb_cand_t [SLOTS-1:0]   cost_c_q2;
-  logic                cost_first_q2;
-  logic                cost_last_q2;
-  spb_edge_tag_t       cost_tag_q2;
+  // A C2V entry whose symbol U also lists is kept: its cost is never below
+  // that of the U candidate of the same symbol, which comes first in listed
+  // order, so it cannot change the decision.
+  logic [SLOTS-1:0]              hit;
+  logic [SLOTS-1:0][COST_W-1:0]  found_cost;
+  spb_cand_operand_t [SLOTS-1:0] u_operand;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      cost_u[i].valid = op_u_q1[i].valid;
-      cost_u[i].sym   = op_u_q1[i].sym;
-      cost_u[i].cost  = SUM_W'(op_u_q1[i].base)
-                      + SUM_W'(op_u_q1[i].use_comp ? op_c_comp_q1 : op_u_q1[i].other);
+      found_cost[i] = '0;
+      for (int k = 0; k < NM_MAX; k++) begin
+        found_cost[i] |= look_match_q1[i][k] ? look_c_cost_q1[k] : '0;
+      end
+      hit[i] = |look_match_q1[i];
 
-      cost_c[i].valid = op_c_q1[i].valid;
-      cost_c[i].sym   = op_c_q1[i].sym;
-      cost_c[i].cost  = SUM_W'(op_u_comp_q1) + op_c_q1[i].cost;
+      u_operand[i].valid    = look_live_q1[i];
+      u_operand[i].sym      = look_u_entry_q1[i].sym;
+      u_operand[i].base     = look_u_entry_q1[i].cost;
+      u_operand[i].other    = found_cost[i];
+      u_operand[i].use_comp = !hit[i];
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Stage 2: operands
+  // ---------------------------------------------------------------------------
+  spb_cand_operand_t [SLOTS-1:0] op_u_q2;
+  spb_cand_t [SLOTS-1:0]         op_c_q2;
+  logic [COST_W-1:0]             op_u_comp_q2;
+  logic [COST_W-1:0]             op_c_comp_q2;
+  logic                          op_first_q2;
+  logic                          op_last_q2;
+  spb_edge_tag_t                 op_tag_q2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cost_u_q2     <= '0;
-      cost_c_q2     <= '0;
-      cost_first_q2 <= 1'b0;
-      cost_last_q2  <= 1'b0;
+      op_u_q2     <= '0;
+      op_c_q2     <= '0;
+      op_first_q2 <= 1'b0;
+      op_last_q2  <= 1'b0;
     end else if (advance) begin
-      cost_u_q2     <= cost_u;
-      cost_c_q2     <= cost_c;
-      cost_first_q2 <= op_first_q1;
-      cost_last_q2  <= op_last_q1;
+      op_u_q2     <= u_operand;
+      op_c_q2     <= look_c_q1;
+      op_first_q2 <= look_first_q1;
+      op_last_q2  <= look_last_q1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && op_last_q1) begin
-      cost_tag_q2 <= op_tag_q1;
+    if (advance) begin
+      op_u_comp_q2 <= look_u_comp_q1;
+      op_c_comp_q2 <= look_c_comp_q1;
+    end
+    if (advance && look_last_q1) begin
+      op_tag_q2 <= look_tag_q1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 3 to 5: minimum trees
+  // Stage 3: candidate costs
   // ---------------------------------------------------------------------------
-  spb_cand_t [3:0]         tree_u_q3;
-  spb_cand_t [3:0]         tree_c_q3;
-  spb_cand_t [1:0]         tree_u_q4;
-  spb_cand_t [1:0]         tree_c_q4;
-  spb_cand_t               tree_u_q5;
-  spb_cand_t               tree_c_q5;
-  logic [5:3]          tree_first_q;
-  logic [5:3]          tree_last_q;
-  spb_edge_tag_t       tree_tag_q3;
-  spb_edge_tag_t       tree_tag_q4;
-  spb_edge_tag_t       tree_tag_q5;
+  spb_cand_t [SLOTS-1:0]   cost_u;
+  spb_cand_t [SLOTS-1:0]   cost_c;
+  spb_cand_t [SLOTS-1:0]   cost_u_q3;
+  spb_cand_t [SLOTS-1:0]   cost_c_q3;
+  logic                cost_first_q3;
+  logic                cost_last_q3;
+  spb_edge_tag_t       cost_tag_q3;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      cost_u[i].valid = op_u_q2[i].valid;
+      cost_u[i].sym   = op_u_q2[i].sym;
+      cost_u[i].cost  = SUM_W'(op_u_q2[i].base)
+                      + SUM_W'(op_u_q2[i].use_comp ? op_c_comp_q2 : op_u_q2[i].other);
+
+      cost_c[i].valid = op_c_q2[i].valid;
+      cost_c[i].sym   = op_c_q2[i].sym;
+      cost_c[i].cost  = SUM_W'(op_u_comp_q2) + op_c_q2[i].cost;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tree_u_q3    <= '0;
-      tree_c_q3    <= '0;
+      cost_u_q3     <= '0;
+      cost_c_q3     <= '0;
+      cost_first_q3 <= 1'b0;
+      cost_last_q3  <= 1'b0;
+    end else if (advance) begin
+      cost_u_q3     <= cost_u;
+      cost_c_q3     <= cost_c;
+      cost_first_q3 <= op_first_q2;
+      cost_last_q3  <= op_last_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && op_last_q2) begin
+      cost_tag_q3 <= op_tag_q2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 4 to 6: minimum trees
+  // ---------------------------------------------------------------------------
+  spb_cand_t [3:0]         tree_u_q4;
+  spb_cand_t [3:0]         tree_c_q4;
+  spb_cand_t [1:0]         tree_u_q5;
+  spb_cand_t [1:0]         tree_c_q5;
+  spb_cand_t               tree_u_q6;
+  spb_cand_t               tree_c_q6;
+  logic [6:4]          tree_first_q;
+  logic [6:4]          tree_last_q;
+  spb_edge_tag_t       tree_tag_q4;
+  spb_edge_tag_t       tree_tag_q5;
+  spb_edge_tag_t       tree_tag_q6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tree_u_q4    <= '0;
       tree_c_q4    <= '0;
       tree_u_q5    <= '0;
       tree_c_q5    <= '0;
+      tree_u_q6    <= '0;
+      tree_c_q6    <= '0;
       tree_first_q <= '0;
       tree_last_q  <= '0;
     end else if (advance) begin
       for (int i = 0; i < 4; i++) begin
-        tree_u_q3[i] <= pick(cost_u_q2[2*i], cost_u_q2[2*i+1]);
-        tree_c_q3[i] <= pick(cost_c_q2[2*i], cost_c_q2[2*i+1]);
+        tree_u_q4[i] <= pick(cost_u_q3[2*i], cost_u_q3[2*i+1]);
+        tree_c_q4[i] <= pick(cost_c_q3[2*i], cost_c_q3[2*i+1]);
       end
       for (int i = 0; i < 2; i++) begin
-        tree_u_q4[i] <= pick(tree_u_q3[2*i], tree_u_q3[2*i+1]);
-        tree_c_q4[i] <= pick(tree_c_q3[2*i], tree_c_q3[2*i+1]);
+        tree_u_q5[i] <= pick(tree_u_q4[2*i], tree_u_q4[2*i+1]);
+        tree_c_q5[i] <= pick(tree_c_q4[2*i], tree_c_q4[2*i+1]);
       end
-      tree_u_q5    <= pick(tree_u_q4[0], tree_u_q4[1]);
-      tree_c_q5    <= pick(tree_c_q4[0], tree_c_q4[1]);
-      tree_first_q <= {tree_first_q[4:3], cost_first_q2};
-      tree_last_q  <= {tree_last_q[4:3], cost_last_q2};
+      tree_u_q6    <= pick(tree_u_q5[0], tree_u_q5[1]);
+      tree_c_q6    <= pick(tree_c_q5[0], tree_c_q5[1]);
+      tree_first_q <= {tree_first_q[5:4], cost_first_q3};
+      tree_last_q  <= {tree_last_q[5:4], cost_last_q3};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && cost_last_q2) begin
-      tree_tag_q3 <= cost_tag_q2;
-    end
-    if (advance && tree_last_q[3]) begin
-      tree_tag_q4 <= tree_tag_q3;
+    if (advance && cost_last_q3) begin
+      tree_tag_q4 <= cost_tag_q3;
     end
     if (advance && tree_last_q[4]) begin
       tree_tag_q5 <= tree_tag_q4;
     end
+    if (advance && tree_last_q[5]) begin
+      tree_tag_q6 <= tree_tag_q5;
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: best over the chunks
+  // Stage 7: best over the chunks
   // ---------------------------------------------------------------------------
   spb_cand_t               best_u;
   spb_cand_t               best_c;
   spb_cand_t               best_u_q;
   spb_cand_t               best_c_q;
-  spb_cand_t               final_u_q6;
-  spb_cand_t               final_c_q6;
-  logic                final_valid_q6;
-  spb_edge_tag_t       final_tag_q6;
+  spb_cand_t               final_u_q7;
+  spb_cand_t               final_c_q7;
+  logic                final_valid_q7;
+  spb_edge_tag_t       final_tag_q7;
 
-  assign best_u = tree_first_q[5] ? tree_u_q5 : pick(best_u_q, tree_u_q5);
-  assign best_c = tree_first_q[5] ? tree_c_q5 : pick(best_c_q, tree_c_q5);
+  assign best_u = tree_first_q[6] ? tree_u_q6 : pick(best_u_q, tree_u_q6);
+  assign best_c = tree_first_q[6] ? tree_c_q6 : pick(best_c_q, tree_c_q6);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       best_u_q       <= '0;
       best_c_q       <= '0;
-      final_valid_q6 <= 1'b0;
+      final_valid_q7 <= 1'b0;
     end else if (advance) begin
       best_u_q       <= best_u;
       best_c_q       <= best_c;
-      final_valid_q6 <= tree_last_q[5];
+      final_valid_q7 <= tree_last_q[6];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && tree_last_q[5]) begin
-      final_u_q6   <= best_u;
-      final_c_q6   <= best_c;
-      final_tag_q6 <= tree_tag_q5;
+    if (advance && tree_last_q[6]) begin
+      final_u_q7   <= best_u;
+      final_c_q7   <= best_c;
+      final_tag_q7 <= tree_tag_q6;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: U candidates against C2V candidates
+  // Stage 8: U candidates against C2V candidates
   // ---------------------------------------------------------------------------
   logic    c2v_wins;
   result_t result;
 
-  assign c2v_wins   = final_c_q6.valid
-                   && (!final_u_q6.valid || final_c_q6.cost < final_u_q6.cost);
-  assign result.sym = c2v_wins ? final_c_q6.sym : final_u_q6.sym;
-  assign result.tag = final_tag_q6;
+  assign c2v_wins   = final_c_q7.valid
+                   && (!final_u_q7.valid || final_c_q7.cost < final_u_q7.cost);
+  assign result.sym = c2v_wins ? final_c_q7.sym : final_u_q7.sym;
+  assign result.tag = final_tag_q7;
 
   // ---------------------------------------------------------------------------
   // Output buffer
@@ -331,7 +390,7 @@ module spb_decision
   logic    out_pop;
   logic    out_write_index;
 
-  assign out_push        = final_valid_q6 && advance;
+  assign out_push        = final_valid_q7 && advance;
   assign out_valid       = out_count_q != '0;
   assign out_pop         = out_valid && out_ready;
   assign out_write_index = out_head_q ^ out_count_q[0];
