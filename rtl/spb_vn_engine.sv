@@ -68,23 +68,26 @@ module spb_vn_engine
   assign in_accept = in_valid && in_ready;
 
   // ---------------------------------------------------------------------------
-  // Pair selection and symbol lookup
+  // Pair selection and symbol compare
   // ---------------------------------------------------------------------------
   // Candidates are taken two at a time in listed order: A entries, then B
   // entries. With odd n_m one pair holds the last A entry and the first B
-  // entry, so the listed flag of that B entry includes the same-cycle match.
-  logic [SLOTS-1:0]               slot_is_a;
-  logic [1:0]                     b_used;
-  spb_entry_t [SLOTS-1:0]         slot_entry;
-  logic [SLOTS-1:0][NM_MAX-1:0]   match;
-  logic [SLOTS-1:0]               hit;
-  logic [SLOTS-1:0][COST_W-1:0]   found_cost;
-  logic [NM_MAX-1:0]              listed_now;
-  logic [SLOTS-1:0]               slot_b_listed;
-  spb_cand_operand_t [SLOTS-1:0]           slot_operand;
+  // entry.
+  logic [SLOTS-1:0]             slot_is_a;
+  logic [1:0]                   b_used;
+  logic                         slot_mixed;
+  spb_entry_t [SLOTS-1:0]       slot_entry;
+  logic [SLOTS-1:0][NM_MAX-1:0] match;
+  logic [SLOTS-1:0][NM_MAX-1:0] look_match_q1;
+  logic                         look_mixed_q1;
+  logic [NM_MAX-1:0]            listed_late;
+  logic [NM_MAX-1:0]            listed_now;
+  logic [SLOTS-1:0]             slot_b_listed;
+  logic [SLOTS-1:0]             slot_valid;
 
   assign slot_is_a[0] = ctx_a_left_q != '0;
   assign slot_is_a[1] = ctx_a_left_q[NM_W-1:1] != '0;
+  assign slot_mixed   = slot_is_a == 2'b01;
 
   always_comb begin
     case (slot_is_a)
@@ -101,34 +104,23 @@ module spb_vn_engine
 
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      found_cost[j] = '0;
       for (int k = 0; k < NM_MAX; k++) begin
         match[j][k] = slot_is_a[j] && ctx_b_live_q[k] && (ctx_a_entry_q[j].sym == ctx_b_entry_q[k].sym);
-        found_cost[j] |= match[j][k] ? ctx_b_entry_q[k].cost : '0;
       end
-      hit[j] = |match[j];
     end
   end
 
-  assign listed_now       = ctx_b_listed_q | match[0] | match[1];
+  // Matches reach the listed flags one pair late. Only a mixed pair shifts B
+  // while A entries are compared, so its matches move down one entry.
+  assign listed_late = look_mixed_q1 ? (look_match_q1[0] >> 1) : (look_match_q1[0] | look_match_q1[1]);
+  assign listed_now  = ctx_b_listed_q | listed_late;
+
   assign slot_b_listed[0] = listed_now[0];
   assign slot_b_listed[1] = slot_is_a[0] ? listed_now[0] : listed_now[1];
 
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      slot_operand[j].sym = slot_entry[j].sym;
-      if (slot_is_a[j]) begin
-        slot_operand[j].valid    = 1'b1;
-        slot_operand[j].base     = slot_entry[j].cost;
-        slot_operand[j].other    = found_cost[j];
-        slot_operand[j].use_comp = !hit[j];
-      end else begin
-        slot_operand[j].valid    = !slot_b_listed[j];
-        slot_operand[j].base     = ctx_a_comp_q;
-        slot_operand[j].other    = slot_entry[j].cost;
-        slot_operand[j].use_comp = 1'b0;
-      end
-      slot_operand[j].valid = slot_operand[j].valid && ctx_feed;
+      slot_valid[j] = ctx_feed && (slot_is_a[j] || !slot_b_listed[j]);
     end
   end
 
@@ -184,85 +176,166 @@ module spb_vn_engine
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: operands
+  // Stage 1: compare results
   // ---------------------------------------------------------------------------
-  spb_cand_operand_t [SLOTS-1:0] op_operand_q1;
-  logic [COST_W-1:0]    op_b_comp_q1;
-  logic                 op_first_q1;
-  logic                 op_last_q1;
+  logic [SLOTS-1:0]             look_is_a_q1;
+  logic [SLOTS-1:0]             look_valid_q1;
+  spb_entry_t [SLOTS-1:0]       look_entry_q1;
+  logic [COST_W-1:0]            look_a_comp_q1;
+  logic [COST_W-1:0]            look_b_comp_q1;
+  logic                         look_first_q1;
+  logic                         look_last_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_operand_q1 <= '0;
-      op_first_q1   <= 1'b0;
-      op_last_q1    <= 1'b0;
+      look_match_q1 <= '0;
+      look_is_a_q1  <= '0;
+      look_valid_q1 <= '0;
+      look_mixed_q1 <= 1'b0;
+      look_first_q1 <= 1'b0;
+      look_last_q1  <= 1'b0;
     end else if (advance) begin
-      op_operand_q1 <= slot_operand;
-      op_first_q1   <= ctx_feed && ctx_first_q;
-      op_last_q1    <= ctx_feed && ctx_last;
+      look_match_q1 <= match;
+      look_is_a_q1  <= slot_is_a;
+      look_valid_q1 <= slot_valid;
+      look_mixed_q1 <= ctx_feed && slot_mixed;
+      look_first_q1 <= ctx_feed && ctx_first_q;
+      look_last_q1  <= ctx_feed && ctx_last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      op_b_comp_q1 <= ctx_b_comp_q;
+      look_entry_q1  <= slot_entry;
+      look_a_comp_q1 <= ctx_a_comp_q;
+      look_b_comp_q1 <= ctx_b_comp_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: candidate costs
+  // Matched costs
+  // ---------------------------------------------------------------------------
+  // The B costs are read from the context one cycle after the compare. Only a
+  // mixed pair has shifted B in between, by one entry, and the entry it
+  // shifted out is the B candidate of that pair.
+  logic [NM_MAX-1:0]            aligned_match;
+  logic [SLOTS-1:0]             hit;
+  logic [SLOTS-1:0][COST_W-1:0] found_cost;
+  spb_cand_operand_t [SLOTS-1:0] look_operand;
+
+  assign aligned_match = look_mixed_q1 ? (look_match_q1[0] >> 1) : look_match_q1[0];
+
+  always_comb begin
+    found_cost[0] = (look_mixed_q1 && look_match_q1[0][0]) ? look_entry_q1[1].cost : '0;
+    found_cost[1] = '0;
+    for (int k = 0; k < NM_MAX; k++) begin
+      found_cost[0] |= aligned_match[k] ? ctx_b_entry_q[k].cost : '0;
+      found_cost[1] |= look_match_q1[1][k] ? ctx_b_entry_q[k].cost : '0;
+    end
+
+    for (int j = 0; j < SLOTS; j++) begin
+      hit[j] = |look_match_q1[j];
+
+      look_operand[j].sym = look_entry_q1[j].sym;
+      if (look_is_a_q1[j]) begin
+        look_operand[j].valid    = look_valid_q1[j];
+        look_operand[j].base     = look_entry_q1[j].cost;
+        look_operand[j].other    = found_cost[j];
+        look_operand[j].use_comp = !hit[j];
+      end else begin
+        look_operand[j].valid    = look_valid_q1[j];
+        look_operand[j].base     = look_a_comp_q1;
+        look_operand[j].other    = look_entry_q1[j].cost;
+        look_operand[j].use_comp = 1'b0;
+      end
+    end
+
+    // The B entry of a mixed pair also drops on a match in its own pair
+    if (look_mixed_q1 && look_match_q1[0][0]) begin
+      look_operand[1].valid = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: operands
+  // ---------------------------------------------------------------------------
+  spb_cand_operand_t [SLOTS-1:0] op_operand_q2;
+  logic [COST_W-1:0]             op_b_comp_q2;
+  logic                          op_first_q2;
+  logic                          op_last_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_operand_q2 <= '0;
+      op_first_q2   <= 1'b0;
+      op_last_q2    <= 1'b0;
+    end else if (advance) begin
+      op_operand_q2 <= look_operand;
+      op_first_q2   <= look_first_q1;
+      op_last_q2    <= look_last_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      op_b_comp_q2 <= look_b_comp_q1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: candidate costs
   // ---------------------------------------------------------------------------
   spb_cand_t [SLOTS-1:0] cost_cand;
-  spb_cand_t [SLOTS-1:0] cost_cand_q2;
-  logic              cost_first_q2;
-  logic              cost_last_q2;
+  spb_cand_t [SLOTS-1:0] cost_cand_q3;
+  logic              cost_first_q3;
+  logic              cost_last_q3;
 
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      cost_cand[j].valid = op_operand_q1[j].valid;
-      cost_cand[j].sym   = op_operand_q1[j].sym;
-      cost_cand[j].cost  = SUM_W'(op_operand_q1[j].base)
-                         + SUM_W'(op_operand_q1[j].use_comp ? op_b_comp_q1
-                                                            : op_operand_q1[j].other);
+      cost_cand[j].valid = op_operand_q2[j].valid;
+      cost_cand[j].sym   = op_operand_q2[j].sym;
+      cost_cand[j].cost  = SUM_W'(op_operand_q2[j].base)
+                         + SUM_W'(op_operand_q2[j].use_comp ? op_b_comp_q2
+                                                            : op_operand_q2[j].other);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cost_cand_q2  <= '0;
-      cost_first_q2 <= 1'b0;
-      cost_last_q2  <= 1'b0;
+      cost_cand_q3  <= '0;
+      cost_first_q3 <= 1'b0;
+      cost_last_q3  <= 1'b0;
     end else if (advance) begin
-      cost_cand_q2  <= cost_cand;
-      cost_first_q2 <= op_first_q1;
-      cost_last_q2  <= op_last_q1;
+      cost_cand_q3  <= cost_cand;
+      cost_first_q3 <= op_first_q2;
+      cost_last_q3  <= op_last_q2;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: pair order
+  // Stage 4: pair order
   // ---------------------------------------------------------------------------
   // The second candidate goes first only on a strictly lower cost, so equal
   // costs keep their listed order.
   logic  pair_swap;
-  spb_cand_t pair_low_q3;
-  spb_cand_t pair_high_q3;
-  logic  pair_first_q3;
-  logic  pair_last_q3;
+  spb_cand_t pair_low_q4;
+  spb_cand_t pair_high_q4;
+  logic  pair_first_q4;
+  logic  pair_last_q4;
 
-  assign pair_swap = cost_cand_q2[1].valid && (!cost_cand_q2[0].valid || cost_cand_q2[1].cost < cost_cand_q2[0].cost);
+  assign pair_swap = cost_cand_q3[1].valid && (!cost_cand_q3[0].valid || cost_cand_q3[1].cost < cost_cand_q3[0].cost);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_low_q3   <= '0;
-      pair_high_q3  <= '0;
-      pair_first_q3 <= 1'b0;
-      pair_last_q3  <= 1'b0;
+      pair_low_q4   <= '0;
+      pair_high_q4  <= '0;
+      pair_first_q4 <= 1'b0;
+      pair_last_q4  <= 1'b0;
     end else if (advance) begin
-      pair_low_q3   <= pair_swap ? cost_cand_q2[1] : cost_cand_q2[0];
-      pair_high_q3  <= pair_swap ? cost_cand_q2[0] : cost_cand_q2[1];
-      pair_first_q3 <= cost_first_q2;
-      pair_last_q3  <= cost_last_q2;
+      pair_low_q4   <= pair_swap ? cost_cand_q3[1] : cost_cand_q3[0];
+      pair_high_q4  <= pair_swap ? cost_cand_q3[0] : cost_cand_q3[1];
+      pair_first_q4 <= cost_first_q3;
+      pair_last_q4  <= cost_last_q3;
     end
   end
 
@@ -285,11 +358,11 @@ module spb_vn_engine
 
   always_comb begin
     for (int i = 0; i < CELLS; i++) begin
-      cell_held[i]   = cell_valid_q[i] && !pair_first_q3;
-      before_low[i]  = !pair_low_q3.valid
-                    || (cell_held[i] && cell_cost_q[i] <= pair_low_q3.cost);
-      before_high[i] = !pair_high_q3.valid
-                    || (cell_held[i] && cell_cost_q[i] <= pair_high_q3.cost);
+      cell_held[i]   = cell_valid_q[i] && !pair_first_q4;
+      before_low[i]  = !pair_low_q4.valid
+                    || (cell_held[i] && cell_cost_q[i] <= pair_low_q4.cost);
+      before_high[i] = !pair_high_q4.valid
+                    || (cell_held[i] && cell_cost_q[i] <= pair_high_q4.cost);
     end
 
     for (int i = 0; i < CELLS; i++) begin
@@ -299,16 +372,16 @@ module spb_vn_engine
         cell_sym_next[i]   = cell_sym_q[i];
       end else if (i == 0 || before_low[(i==0)?0 : i-1]) begin
         cell_valid_next[i] = 1'b1;
-        cell_cost_next[i]  = pair_low_q3.cost;
-        cell_sym_next[i]   = pair_low_q3.sym;
+        cell_cost_next[i]  = pair_low_q4.cost;
+        cell_sym_next[i]   = pair_low_q4.sym;
       end else if (before_high[(i==0)?0 : i-1]) begin
         cell_valid_next[i] = cell_held[(i == 0) ? 0 : i-1];
         cell_cost_next[i]  = cell_cost_q[(i == 0) ? 0 : i-1];
         cell_sym_next[i]   = cell_sym_q[(i == 0) ? 0 : i-1];
       end else if (i == 1 || before_high[(i<2)?0 : i-2]) begin
         cell_valid_next[i] = 1'b1;
-        cell_cost_next[i]  = pair_high_q3.cost;
-        cell_sym_next[i]   = pair_high_q3.sym;
+        cell_cost_next[i]  = pair_high_q4.cost;
+        cell_sym_next[i]   = pair_high_q4.sym;
       end else begin
         cell_valid_next[i] = cell_held[(i < 2) ? 0 : i-2];
         cell_cost_next[i]  = cell_cost_q[(i < 2) ? 0 : i-2];
@@ -348,12 +421,12 @@ module spb_vn_engine
     if (!rst_n) begin
       step_done_q <= 1'b0;
     end else if (advance) begin
-      step_done_q <= pair_last_q3;
+      step_done_q <= pair_last_q4;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && pair_first_q3) begin
+    if (advance && pair_first_q4) begin
       step_nm_q       <= ctx_nm_q;
       step_offset_q   <= ctx_offset_q;
       step_comp_sum_q <= SUM_W'(ctx_a_comp_q) + SUM_W'(ctx_b_comp_q);
