@@ -105,7 +105,7 @@ module spb_vn_engine
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       for (int k = 0; k < NM_MAX; k++) begin
-        match[j][k] = slot_is_a[j] && ctx_b_live_q[k] && (ctx_a_entry_q[j].sym == ctx_b_entry_q[k].sym);
+        match[j][k] = ctx_busy && slot_is_a[j] && ctx_b_live_q[k] && (ctx_a_entry_q[j].sym == ctx_b_entry_q[k].sym);
       end
     end
   end
