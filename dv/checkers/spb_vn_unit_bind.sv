@@ -16,7 +16,7 @@ bind spb_vn_unit spb_vn_unit_checker u_vn_unit_checker (
   .out_ready       (out_ready),
   .out_msg         (out_msg),
   .out_tag         (out_tag),
-  .chain_busy_q    (chain_busy_q),
+  .chain_busy_q    (chain_busy),
   .engine_out_valid(engine_out_valid),
   .engine_out_final(engine_out_final),
   .order_push      (in_accept),

@@ -1,5 +1,7 @@
 rtl/spb_pkg.sv
 rtl/spb_vn_engine.sv
+rtl/spb_vn_chain.sv
+rtl/spb_vn_merge.sv
 rtl/spb_vn_unit.sv
 dv/checkers/spb_check_pkg.sv
 dv/checkers/spb_vn_checker.sv
