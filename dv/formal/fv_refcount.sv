@@ -231,7 +231,7 @@ module fv_refcount
 
   always_comb begin
     for (int c = 0; c < NUM_COPIES; c++) begin
-      held_counted[c] = held_q[c] == {1'b0, u_dut.copy_count_q[c]};
+      held_counted[c] = held_q[c] == {1'b0, u_dut.u_ctl.copy_count_q[c]};
     end
   end
 
@@ -258,7 +258,7 @@ module fv_refcount
       logic [SLOT_W-1:0] slot_i;
       slot_i = u_dut.queue_q[QUEUE_W'(u_dut.queue_head_q + QUEUE_W'(unsigned'(i)))];
       queue_validating[i] = (QUEUE_W + 1)'(unsigned'(i)) >= u_dut.queue_count_q
-                         || u_dut.copy_state_q[{slot_i, !u_dut.slot_active_q[slot_i]}] == SHADOW_VALIDATING;
+                         || u_dut.u_ctl.copy_state_q[{slot_i, !u_dut.u_ctl.slot_active_q[slot_i]}] == SHADOW_VALIDATING;
       if ((QUEUE_W + 1)'(unsigned'(i)) < u_dut.queue_count_q) begin
         if (u_dut.val_active_q && slot_i == u_dut.val_slot_q) begin
           queue_apart = 1'b0;
@@ -272,7 +272,7 @@ module fv_refcount
       end
     end
     val_shadow = !u_dut.val_active_q
-              || u_dut.val_copy_q == {u_dut.val_slot_q, !u_dut.slot_active_q[u_dut.val_slot_q]};
+              || u_dut.val_copy_q == {u_dut.val_slot_q, !u_dut.u_ctl.slot_active_q[u_dut.val_slot_q]};
   end
 
   fv_queue_sized: assert property (@(posedge clk) !rst_n || queue_sized);
@@ -289,7 +289,7 @@ module fv_refcount
   // Reachability
   // ---------------------------------------------------------------------------
   // Each writer and command must be reachable, or the proof says nothing.
-  c_commit: cover property (@(posedge clk) rst_n && u_dut.cmd_commit && u_dut.slot_committed_q[u_dut.reg_slot]);
+  c_commit: cover property (@(posedge clk) rst_n && u_dut.u_ctl.cmd_commit && u_dut.u_ctl.slot_committed_q[u_dut.reg_slot]);
 
   c_val_write: cover property (@(posedge clk) rst_n && u_dut.val_ram_req && u_dut.val_ram_we);
 
@@ -297,6 +297,6 @@ module fv_refcount
 
   // A write reaching a shadow that jobs accepted before its commit still hold
   c_shadow_held: cover property (@(posedge clk)
-    rst_n && u_dut.copy_count_q[u_dut.reg_shadow] != '0 && rbus_req.valid && rbus_req.write);
+    rst_n && u_dut.u_ctl.copy_count_q[u_dut.u_ctl.reg_shadow] != '0 && rbus_req.valid && rbus_req.write);
 
 endmodule

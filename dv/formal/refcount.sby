@@ -20,7 +20,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --blackboxed-module spb_ram --blackboxed-module spb_ram_1r1w --blackboxed-module spb_prof_validate --top fv_refcount spb_pkg.sv spb_ram.sv spb_ram_1r1w.sv spb_prof_scan.sv spb_prof_validate.sv spb_prof_etab.sv spb_profile_mgr.sv spb_profile_mgr_checker.sv spb_profile_mgr_bind.sv spb_profile_mgr_ref_checker.sv spb_profile_mgr_ref_bind.sv fv_refcount.sv
+read_slang -D FORMAL --blackboxed-module spb_ram --blackboxed-module spb_ram_1r1w --blackboxed-module spb_prof_validate --top fv_refcount spb_pkg.sv spb_ram.sv spb_ram_1r1w.sv spb_prof_scan.sv spb_prof_validate.sv spb_prof_etab.sv spb_prof_ctl.sv spb_profile_mgr.sv spb_profile_mgr_checker.sv spb_profile_mgr_bind.sv spb_profile_mgr_ref_checker.sv spb_profile_mgr_ref_bind.sv fv_refcount.sv
 cutpoint -blackbox
 prep -top fv_refcount
 
@@ -31,6 +31,7 @@ prep -top fv_refcount
 ../../rtl/spb_prof_scan.sv
 ../../rtl/spb_prof_validate.sv
 ../../rtl/spb_prof_etab.sv
+../../rtl/spb_prof_ctl.sv
 ../../rtl/spb_profile_mgr.sv
 ../checkers/spb_profile_mgr_checker.sv
 ../checkers/spb_profile_mgr_bind.sv

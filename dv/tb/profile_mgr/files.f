@@ -6,6 +6,7 @@ rtl/spb_regs.sv
 rtl/spb_prof_scan.sv
 rtl/spb_prof_validate.sv
 rtl/spb_prof_etab.sv
+rtl/spb_prof_ctl.sv
 rtl/spb_profile_mgr.sv
 dv/checkers/spb_regs_checker.sv
 dv/checkers/spb_regs_bind.sv
