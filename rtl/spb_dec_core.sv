@@ -372,8 +372,7 @@ module spb_dec_core
     logic     dq_pop;
     spb_msg_t dq_msg;
 
-    spb_core_ram_fifo #(
-      .T    (spb_msg_t),
+    spb_decision_queue #(
       .DEPTH(DQ_DEPTH)
     ) u_decision_queue (
       .clk       (clk),

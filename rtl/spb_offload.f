@@ -10,6 +10,7 @@ rtl/spb_regs.sv
 rtl/spb_prof_etab.sv
 rtl/spb_prof_scan.sv
 rtl/spb_prof_validate.sv
+rtl/spb_prof_ctl.sv
 rtl/spb_profile_mgr.sv
 rtl/spb_ctrl.sv
 rtl/spb_dma_rd_chan.sv
@@ -27,6 +28,7 @@ rtl/spb_offload_cpl.sv
 rtl/spb_offload_io.sv
 rtl/spb_core_fifo.sv
 rtl/spb_core_ram_fifo.sv
+rtl/spb_decision_queue.sv
 rtl/spb_core_fork.sv
 rtl/spb_gf_mul.sv
 rtl/spb_gf_tables.sv
@@ -37,6 +39,8 @@ rtl/spb_former_half_sort.sv
 rtl/spb_former_lane.sv
 rtl/spb_sym_former.sv
 rtl/spb_vn_engine.sv
+rtl/spb_vn_chain.sv
+rtl/spb_vn_merge.sv
 rtl/spb_vn_unit.sv
 rtl/spb_ecn_sorter.sv
 rtl/spb_ecn.sv

@@ -7,6 +7,7 @@ rtl/spb_ram.sv
 rtl/spb_ram_1r1w.sv
 rtl/spb_core_fifo.sv
 rtl/spb_core_ram_fifo.sv
+rtl/spb_decision_queue.sv
 rtl/spb_core_fork.sv
 rtl/spb_gf_mul.sv
 rtl/spb_gf_tables.sv
@@ -17,6 +18,8 @@ rtl/spb_former_half_sort.sv
 rtl/spb_former_lane.sv
 rtl/spb_sym_former.sv
 rtl/spb_vn_engine.sv
+rtl/spb_vn_chain.sv
+rtl/spb_vn_merge.sv
 rtl/spb_vn_unit.sv
 rtl/spb_ecn_sorter.sv
 rtl/spb_ecn.sv
