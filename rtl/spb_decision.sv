@@ -37,6 +37,23 @@ module spb_decision
     return (y.valid && (!x.valid || y.cost < x.cost)) ? y : x;
   endfunction
 
+  // Candidate and operand fields without their valid bits
+  typedef struct packed {
+    logic [SYM_W-1:0] sym;
+    logic [SUM_W-1:0] cost;
+  } cand_data_t;
+
+  typedef struct packed {
+    logic [SYM_W-1:0]  sym;
+    logic [COST_W-1:0] base;
+    logic [COST_W-1:0] other;
+    logic              use_comp;
+  } operand_data_t;
+
+  function automatic spb_cand_t cand_of(logic valid, cand_data_t data);
+    return '{valid: valid, sym: data.sym, cost: data.cost};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Output buffer status
   // ---------------------------------------------------------------------------
@@ -107,7 +124,6 @@ module spb_decision
   // ---------------------------------------------------------------------------
   logic [SLOTS-1:0]             slot_live;
   logic [SLOTS-1:0][NM_MAX-1:0] match;
-  spb_cand_t [SLOTS-1:0]        c_operand;
   spb_entry_t [SLOTS-1:0]       c_chunk;
 
   always_comb begin
@@ -123,10 +139,6 @@ module spb_decision
       for (int k = 0; k < NM_MAX; k++) begin
         match[i][k] = ctx_c_live_q[k] && (ctx_u_entry_q[i].sym == ctx_c_entry_q[k].sym);
       end
-
-      c_operand[i].valid = slot_live[i];
-      c_operand[i].sym   = c_chunk[i].sym;
-      c_operand[i].cost  = SUM_W'(c_chunk[i].cost);
     end
   end
 
@@ -138,7 +150,7 @@ module spb_decision
   logic [SLOTS-1:0][NM_MAX-1:0]  look_match_q1;
   logic [SLOTS-1:0]              look_live_q1;
   spb_entry_t [SLOTS-1:0]        look_u_entry_q1;
-  spb_cand_t [SLOTS-1:0]         look_c_q1;
+  spb_entry_t [SLOTS-1:0]        look_c_entry_q1;
   logic [NM_MAX-1:0][COST_W-1:0] look_c_cost_q1;
   logic [COST_W-1:0]             look_u_comp_q1;
   logic [COST_W-1:0]             look_c_comp_q1;
@@ -149,12 +161,10 @@ module spb_decision
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_live_q1  <= '0;
-      look_c_q1     <= '0;
       look_first_q1 <= 1'b0;
       look_last_q1  <= 1'b0;
     end else if (advance) begin
       look_live_q1  <= slot_live;
-      look_c_q1     <= c_operand;
       look_first_q1 <= ctx_feed && ctx_first_q;
       look_last_q1  <= ctx_feed && ctx_last;
     end
@@ -168,6 +178,7 @@ module spb_decision
     if (advance && ctx_feed) begin
       look_match_q1   <= match;
       look_u_entry_q1 <= ctx_u_entry_q[SLOTS-1:0];
+      look_c_entry_q1 <= c_chunk;
       for (int k = 0; k < NM_MAX; k++) begin
         look_c_cost_q1[k] <= ctx_c_entry_q[k].cost;
       end
@@ -185,7 +196,8 @@ module spb_decision
   // order, so it cannot change the decision.
   logic [SLOTS-1:0]              hit;
   logic [SLOTS-1:0][COST_W-1:0]  found_cost;
-  spb_cand_operand_t [SLOTS-1:0] u_operand;
+  operand_data_t [SLOTS-1:0]     u_operand;
+  cand_data_t [SLOTS-1:0]        c_operand;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
@@ -195,34 +207,38 @@ module spb_decision
       end
       hit[i] = |look_match_q1[i];
 
-      u_operand[i].valid    = look_live_q1[i];
       u_operand[i].sym      = look_u_entry_q1[i].sym;
       u_operand[i].base     = look_u_entry_q1[i].cost;
       u_operand[i].other    = found_cost[i];
       u_operand[i].use_comp = !hit[i];
+
+      c_operand[i].sym   = look_c_entry_q1[i].sym;
+      c_operand[i].cost  = SUM_W'(look_c_entry_q1[i].cost);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 2: operands
   // ---------------------------------------------------------------------------
-  spb_cand_operand_t [SLOTS-1:0] op_u_q2;
-  spb_cand_t [SLOTS-1:0]         op_c_q2;
-  logic [COST_W-1:0]             op_u_comp_q2;
-  logic [COST_W-1:0]             op_c_comp_q2;
-  logic                          op_first_q2;
-  logic                          op_last_q2;
-  spb_edge_tag_t                 op_tag_q2;
+  // From here on only the valid bits are reset. The costs and symbols of an
+  // invalid candidate are never chosen, and leaving them out of the reset
+  // keeps the reset net small.
+  logic [SLOTS-1:0]         op_valid_q2;
+  operand_data_t [SLOTS-1:0] op_u_q2;
+  cand_data_t [SLOTS-1:0]   op_c_q2;
+  logic [COST_W-1:0]        op_u_comp_q2;
+  logic [COST_W-1:0]        op_c_comp_q2;
+  logic                     op_first_q2;
+  logic                     op_last_q2;
+  spb_edge_tag_t            op_tag_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_u_q2     <= '0;
-      op_c_q2     <= '0;
+      op_valid_q2 <= '0;
       op_first_q2 <= 1'b0;
       op_last_q2  <= 1'b0;
     end else if (advance) begin
-      op_u_q2     <= u_operand;
-      op_c_q2     <= look_c_q1;
+      op_valid_q2 <= look_live_q1;
       op_first_q2 <= look_first_q1;
       op_last_q2  <= look_last_q1;
     end
@@ -230,6 +246,10 @@ module spb_decision
 
   always_ff @(posedge clk) begin
     if (advance) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        op_u_q2[i] <= u_operand[i];
+        op_c_q2[i] <= c_operand[i];
+      end
       op_u_comp_q2 <= look_u_comp_q1;
       op_c_comp_q2 <= look_c_comp_q1;
     end
@@ -241,42 +261,43 @@ module spb_decision
   // ---------------------------------------------------------------------------
   // Stage 3: candidate costs
   // ---------------------------------------------------------------------------
-  spb_cand_t [SLOTS-1:0]   cost_u;
-  spb_cand_t [SLOTS-1:0]   cost_c;
-  spb_cand_t [SLOTS-1:0]   cost_u_q3;
-  spb_cand_t [SLOTS-1:0]   cost_c_q3;
-  logic                cost_first_q3;
-  logic                cost_last_q3;
-  spb_edge_tag_t       cost_tag_q3;
+  cand_data_t [SLOTS-1:0] cost_u;
+  cand_data_t [SLOTS-1:0] cost_c;
+  logic [SLOTS-1:0]       cost_valid_q3;
+  cand_data_t [SLOTS-1:0] cost_u_q3;
+  cand_data_t [SLOTS-1:0] cost_c_q3;
+  logic                   cost_first_q3;
+  logic                   cost_last_q3;
+  spb_edge_tag_t          cost_tag_q3;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      cost_u[i].valid = op_u_q2[i].valid;
-      cost_u[i].sym   = op_u_q2[i].sym;
-      cost_u[i].cost  = SUM_W'(op_u_q2[i].base)
-                      + SUM_W'(op_u_q2[i].use_comp ? op_c_comp_q2 : op_u_q2[i].other);
+      cost_u[i].sym  = op_u_q2[i].sym;
+      cost_u[i].cost = SUM_W'(op_u_q2[i].base)
+                     + SUM_W'(op_u_q2[i].use_comp ? op_c_comp_q2 : op_u_q2[i].other);
 
-      cost_c[i].valid = op_c_q2[i].valid;
-      cost_c[i].sym   = op_c_q2[i].sym;
-      cost_c[i].cost  = SUM_W'(op_u_comp_q2) + op_c_q2[i].cost;
+      cost_c[i].sym  = op_c_q2[i].sym;
+      cost_c[i].cost = SUM_W'(op_u_comp_q2) + op_c_q2[i].cost;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cost_u_q3     <= '0;
-      cost_c_q3     <= '0;
+      cost_valid_q3 <= '0;
       cost_first_q3 <= 1'b0;
       cost_last_q3  <= 1'b0;
     end else if (advance) begin
-      cost_u_q3     <= cost_u;
-      cost_c_q3     <= cost_c;
+      cost_valid_q3 <= op_valid_q2;
       cost_first_q3 <= op_first_q2;
       cost_last_q3  <= op_last_q2;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (advance) begin
+      cost_u_q3 <= cost_u;
+      cost_c_q3 <= cost_c;
+    end
     if (advance && op_last_q2) begin
       cost_tag_q3 <= op_tag_q2;
     end
@@ -285,45 +306,86 @@ module spb_decision
   // ---------------------------------------------------------------------------
   // Stages 4 to 6: minimum trees
   // ---------------------------------------------------------------------------
-  spb_cand_t [3:0]         tree_u_q4;
-  spb_cand_t [3:0]         tree_c_q4;
-  spb_cand_t [1:0]         tree_u_q5;
-  spb_cand_t [1:0]         tree_c_q5;
-  spb_cand_t               tree_u_q6;
-  spb_cand_t               tree_c_q6;
-  logic [6:4]          tree_first_q;
-  logic [6:4]          tree_last_q;
-  spb_edge_tag_t       tree_tag_q4;
-  spb_edge_tag_t       tree_tag_q5;
-  spb_edge_tag_t       tree_tag_q6;
+  spb_cand_t [3:0]      tree_u4;
+  spb_cand_t [3:0]      tree_c4;
+  spb_cand_t [1:0]      tree_u5;
+  spb_cand_t [1:0]      tree_c5;
+  spb_cand_t            tree_u6;
+  spb_cand_t            tree_c6;
+  logic [3:0]           tree_u_valid_q4;
+  logic [3:0]           tree_c_valid_q4;
+  cand_data_t [3:0]     tree_u_q4;
+  cand_data_t [3:0]     tree_c_q4;
+  logic [1:0]           tree_u_valid_q5;
+  logic [1:0]           tree_c_valid_q5;
+  cand_data_t [1:0]     tree_u_q5;
+  cand_data_t [1:0]     tree_c_q5;
+  logic                 tree_u_valid_q6;
+  logic                 tree_c_valid_q6;
+  cand_data_t           tree_u_q6;
+  cand_data_t           tree_c_q6;
+  logic [6:4]           tree_first_q;
+  logic [6:4]           tree_last_q;
+  spb_edge_tag_t        tree_tag_q4;
+  spb_edge_tag_t        tree_tag_q5;
+  spb_edge_tag_t        tree_tag_q6;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      tree_u4[i] = pick(cand_of(cost_valid_q3[2*i], cost_u_q3[2*i]),
+                        cand_of(cost_valid_q3[2*i+1], cost_u_q3[2*i+1]));
+      tree_c4[i] = pick(cand_of(cost_valid_q3[2*i], cost_c_q3[2*i]),
+                        cand_of(cost_valid_q3[2*i+1], cost_c_q3[2*i+1]));
+    end
+    for (int i = 0; i < 2; i++) begin
+      tree_u5[i] = pick(cand_of(tree_u_valid_q4[2*i], tree_u_q4[2*i]),
+                        cand_of(tree_u_valid_q4[2*i+1], tree_u_q4[2*i+1]));
+      tree_c5[i] = pick(cand_of(tree_c_valid_q4[2*i], tree_c_q4[2*i]),
+                        cand_of(tree_c_valid_q4[2*i+1], tree_c_q4[2*i+1]));
+    end
+    tree_u6 = pick(cand_of(tree_u_valid_q5[0], tree_u_q5[0]), cand_of(tree_u_valid_q5[1], tree_u_q5[1]));
+    tree_c6 = pick(cand_of(tree_c_valid_q5[0], tree_c_q5[0]), cand_of(tree_c_valid_q5[1], tree_c_q5[1]));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tree_u_q4    <= '0;
-      tree_c_q4    <= '0;
-      tree_u_q5    <= '0;
-      tree_c_q5    <= '0;
-      tree_u_q6    <= '0;
-      tree_c_q6    <= '0;
-      tree_first_q <= '0;
-      tree_last_q  <= '0;
+      tree_u_valid_q4 <= '0;
+      tree_c_valid_q4 <= '0;
+      tree_u_valid_q5 <= '0;
+      tree_c_valid_q5 <= '0;
+      tree_u_valid_q6 <= 1'b0;
+      tree_c_valid_q6 <= 1'b0;
+      tree_first_q    <= '0;
+      tree_last_q     <= '0;
     end else if (advance) begin
       for (int i = 0; i < 4; i++) begin
-        tree_u_q4[i] <= pick(cost_u_q3[2*i], cost_u_q3[2*i+1]);
-        tree_c_q4[i] <= pick(cost_c_q3[2*i], cost_c_q3[2*i+1]);
+        tree_u_valid_q4[i] <= tree_u4[i].valid;
+        tree_c_valid_q4[i] <= tree_c4[i].valid;
       end
       for (int i = 0; i < 2; i++) begin
-        tree_u_q5[i] <= pick(tree_u_q4[2*i], tree_u_q4[2*i+1]);
-        tree_c_q5[i] <= pick(tree_c_q4[2*i], tree_c_q4[2*i+1]);
+        tree_u_valid_q5[i] <= tree_u5[i].valid;
+        tree_c_valid_q5[i] <= tree_c5[i].valid;
       end
-      tree_u_q6    <= pick(tree_u_q5[0], tree_u_q5[1]);
-      tree_c_q6    <= pick(tree_c_q5[0], tree_c_q5[1]);
-      tree_first_q <= {tree_first_q[5:4], cost_first_q3};
-      tree_last_q  <= {tree_last_q[5:4], cost_last_q3};
+      tree_u_valid_q6 <= tree_u6.valid;
+      tree_c_valid_q6 <= tree_c6.valid;
+      tree_first_q    <= {tree_first_q[5:4], cost_first_q3};
+      tree_last_q     <= {tree_last_q[5:4], cost_last_q3};
     end
   end
 
   always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int i = 0; i < 4; i++) begin
+        tree_u_q4[i] <= '{sym: tree_u4[i].sym, cost: tree_u4[i].cost};
+        tree_c_q4[i] <= '{sym: tree_c4[i].sym, cost: tree_c4[i].cost};
+      end
+      for (int i = 0; i < 2; i++) begin
+        tree_u_q5[i] <= '{sym: tree_u5[i].sym, cost: tree_u5[i].cost};
+        tree_c_q5[i] <= '{sym: tree_c5[i].sym, cost: tree_c5[i].cost};
+      end
+      tree_u_q6 <= '{sym: tree_u6.sym, cost: tree_u6.cost};
+      tree_c_q6 <= '{sym: tree_c6.sym, cost: tree_c6.cost};
+    end
     if (advance && cost_last_q3) begin
       tree_tag_q4 <= cost_tag_q3;
     end
@@ -338,31 +400,41 @@ module spb_decision
   // ---------------------------------------------------------------------------
   // Stage 7: best over the chunks
   // ---------------------------------------------------------------------------
-  spb_cand_t               best_u;
-  spb_cand_t               best_c;
-  spb_cand_t               best_u_q;
-  spb_cand_t               best_c_q;
-  spb_cand_t               final_u_q7;
-  spb_cand_t               final_c_q7;
-  logic                final_valid_q7;
-  spb_edge_tag_t       final_tag_q7;
+  spb_cand_t     chunk_u;
+  spb_cand_t     chunk_c;
+  spb_cand_t     best_u;
+  spb_cand_t     best_c;
+  logic          best_u_valid_q;
+  logic          best_c_valid_q;
+  cand_data_t    best_u_q;
+  cand_data_t    best_c_q;
+  spb_cand_t     final_u_q7;
+  spb_cand_t     final_c_q7;
+  logic          final_valid_q7;
+  spb_edge_tag_t final_tag_q7;
 
-  assign best_u = tree_first_q[6] ? tree_u_q6 : pick(best_u_q, tree_u_q6);
-  assign best_c = tree_first_q[6] ? tree_c_q6 : pick(best_c_q, tree_c_q6);
+  assign chunk_u = cand_of(tree_u_valid_q6, tree_u_q6);
+  assign chunk_c = cand_of(tree_c_valid_q6, tree_c_q6);
+  assign best_u  = tree_first_q[6] ? chunk_u : pick(cand_of(best_u_valid_q, best_u_q), chunk_u);
+  assign best_c  = tree_first_q[6] ? chunk_c : pick(cand_of(best_c_valid_q, best_c_q), chunk_c);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      best_u_q       <= '0;
-      best_c_q       <= '0;
+      best_u_valid_q <= 1'b0;
+      best_c_valid_q <= 1'b0;
       final_valid_q7 <= 1'b0;
     end else if (advance) begin
-      best_u_q       <= best_u;
-      best_c_q       <= best_c;
+      best_u_valid_q <= best_u.valid;
+      best_c_valid_q <= best_c.valid;
       final_valid_q7 <= tree_last_q[6];
     end
   end
 
   always_ff @(posedge clk) begin
+    if (advance) begin
+      best_u_q <= '{sym: best_u.sym, cost: best_u.cost};
+      best_c_q <= '{sym: best_c.sym, cost: best_c.cost};
+    end
     if (advance && tree_last_q[6]) begin
       final_u_q7   <= best_u;
       final_c_q7   <= best_c;
