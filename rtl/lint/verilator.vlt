@@ -35,6 +35,15 @@ lint_off -rule UNUSEDSIGNAL -file "*/spb_ecn.sv" -match "*'in_cfg'*"
 // will take it, so the engine's ready is read only by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*/spb_fb_unit.sv" -match "*'engine_in_ready'*"
 
+// VN unit
+// The order queue state of the output merge is read only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_vn_unit.sv" -match "*'order_pop'*"
+lint_off -rule UNUSEDSIGNAL -file "*/spb_vn_unit.sv" -match "*'order_head_valid'*"
+
+// Profile validation header
+// The validator has no rule on the offset and never reads it.
+lint_off -rule UNUSEDSIGNAL -file "*/spb_profile_mgr.sv" -match "*'val_hdr'*"
+
 // Check node package
 // The package holds the types of the check engine and the forward-backward
 // unit, and each of them uses only its own.
