@@ -77,7 +77,7 @@ module m010_vn_engine
 
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
-    if (u_gold.advance && u_gold.pair_first_q3) begin
+    if (u_gold.advance && u_gold.pair_first_q4) begin
       loaded_q <= 1'b1;
     end
   end
@@ -91,6 +91,7 @@ module m010_vn_engine
   `define SAME(name) (u_gold.name == u_mut.name)
 
   logic context_same;
+  logic lookup_same;
   logic sorter_same;
   logic output_same;
   logic idle_since_reset;
@@ -102,8 +103,12 @@ module m010_vn_engine
   assign context_same = `SAME(ctx_a_entry_q) && `SAME(ctx_b_entry_q) && `SAME(ctx_a_comp_q) && `SAME(ctx_b_comp_q)
                      && `SAME(ctx_b_live_q) && `SAME(ctx_b_listed_q) && `SAME(ctx_nm_q) && `SAME(ctx_offset_q)
                      && `SAME(ctx_tag_q) && `SAME(ctx_pairs_left_q) && `SAME(ctx_first_q);
-  assign sorter_same  = `SAME(op_b_comp_q1) && `SAME(op_first_q1) && `SAME(op_last_q1)
-                     && `SAME(cost_first_q2) && `SAME(cost_last_q2) && `SAME(pair_first_q3) && `SAME(pair_last_q3)
+  assign lookup_same  = `SAME(look_match_q1) && `SAME(look_valid_q1) && `SAME(look_mixed_q1)
+                     && `SAME(look_first_q1) && `SAME(look_last_q1) && `SAME(look_a_comp_q1) && `SAME(look_b_comp_q1)
+                     && ((`SAME(look_is_a_q1) && `SAME(look_entry_q1))
+                         || (u_gold.look_valid_q1 == '0 && !u_gold.look_mixed_q1 && u_gold.look_match_q1 == '0));
+  assign sorter_same  = `SAME(op_b_comp_q2) && `SAME(op_first_q2) && `SAME(op_last_q2)
+                     && `SAME(cost_first_q3) && `SAME(cost_last_q3) && `SAME(pair_first_q4) && `SAME(pair_last_q4)
                      && `SAME(cell_valid_q) && `SAME(cell_cost_q) && `SAME(cell_sym_q);
   assign output_same  = `SAME(step_nm_q) && `SAME(step_offset_q) && `SAME(step_comp_sum_q) && `SAME(step_tag_q)
                      && `SAME(step_done_q) && `SAME(comp_spread_q) && `SAME(comp_offset_q) && `SAME(comp_pending_q)
@@ -111,14 +116,14 @@ module m010_vn_engine
 
   // Invalid candidates may differ in their other fields
   for (genvar j = 0; j < 2; j++) begin : g_slot
-    assign operand_same[j]   = `SAME(op_operand_q1[j].valid)
-                            && (!u_gold.op_operand_q1[j].valid || `SAME(op_operand_q1[j]));
-    assign candidate_same[j] = `SAME(cost_cand_q2[j].valid)
-                            && (!u_gold.cost_cand_q2[j].valid || `SAME(cost_cand_q2[j]));
+    assign operand_same[j]   = `SAME(op_operand_q2[j].valid)
+                            && (!u_gold.op_operand_q2[j].valid || `SAME(op_operand_q2[j]));
+    assign candidate_same[j] = `SAME(cost_cand_q3[j].valid)
+                            && (!u_gold.cost_cand_q3[j].valid || `SAME(cost_cand_q3[j]));
   end
 
-  assign low_same  = `SAME(pair_low_q3.valid) && (!u_gold.pair_low_q3.valid || `SAME(pair_low_q3));
-  assign high_same = `SAME(pair_high_q3.valid) && (!u_gold.pair_high_q3.valid || `SAME(pair_high_q3));
+  assign low_same  = `SAME(pair_low_q4.valid) && (!u_gold.pair_low_q4.valid || `SAME(pair_low_q4));
+  assign high_same = `SAME(pair_high_q4.valid) && (!u_gold.pair_high_q4.valid || `SAME(pair_high_q4));
 
   // No step taken since the last reset
   assign idle_since_reset = u_gold.ctx_a_left_q == '0 && u_mut.ctx_a_left_q == '1 && u_gold.ctx_pairs_left_q == '0;
@@ -126,7 +131,7 @@ module m010_vn_engine
   always_comb begin
     if (first_q) begin
       assume (!rst_n);
-      assume (context_same && sorter_same && output_same && operand_same == '1 && candidate_same == '1
+      assume (context_same && lookup_same && sorter_same && output_same && operand_same == '1 && candidate_same == '1
               && low_same && high_same);
     end
   end
@@ -137,6 +142,7 @@ module m010_vn_engine
   always_comb begin
     assert (gold == mutant);
     assert (context_same);
+    assert (lookup_same);
     assert (sorter_same);
     assert (output_same);
     assert (operand_same == '1);
@@ -160,13 +166,14 @@ module m010_vn_engine
       assert (nm >= NM_LOW && nm <= NM_HIGH && left <= nm);
     end
     assert (u_gold.ctx_first_q == (busy && left == nm));
-    assert (u_gold.op_first_q1 == (busy && left == nm - NM_W'(1)));
-    assert (u_gold.cost_first_q2 == (busy && left == nm - NM_W'(2)));
-    assert (u_gold.pair_first_q3 == (busy && left == nm - NM_W'(3)));
-    if (busy && left <= nm - NM_W'(4)) begin
+    assert (u_gold.look_first_q1 == (busy && left == nm - NM_W'(1)));
+    assert (u_gold.op_first_q2 == (busy && left == nm - NM_W'(2)));
+    assert (u_gold.cost_first_q3 == (busy && left == nm - NM_W'(3)));
+    assert (u_gold.pair_first_q4 == (busy && left == nm - NM_W'(4)));
+    if (busy && left <= nm - NM_W'(5)) begin
       assert (loaded_q);
     end
-    if (u_gold.op_last_q1 || u_gold.cost_last_q2 || u_gold.pair_last_q3 || u_gold.step_done_q) begin
+    if (u_gold.look_last_q1 || u_gold.op_last_q2 || u_gold.cost_last_q3 || u_gold.pair_last_q4 || u_gold.step_done_q) begin
       assert (loaded_q);
     end
     if (loaded_q) begin
