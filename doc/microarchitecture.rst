@@ -15,8 +15,8 @@ The units of the two builds are listed below.
 ====  ==========================================  ===========  ======================================
 No    Modules                                     Builds       Function
 ====  ==========================================  ===========  ======================================
-1     spb_ctrl (spb_regs, spb_profile_mgr)        both         APB4 registers, slots, validation,
-                                                               derived tables, reference counts,
+1     spb_ctrl (spb_regs, spb_profile_mgr,        both         APB4 registers, slots, validation,
+      spb_prof_ctl)                                            derived tables, reference counts,
                                                                jobs in flight
 2     spb_ring_fe, spb_ring_cq, spb_offload_io,   Offload      Rings, job acceptance, completion
       spb_offload_seq (spb_offload_queue,                      order, routing of encode and decode
@@ -30,14 +30,16 @@ No    Modules                                     Builds       Function
       spb_gf_tables                                            frame
 6     spb_gf_perm, spb_gf_mul                     both         Multiply and divide entry symbols
 7     spb_cn_array, spb_fb_unit, spb_ecn          both         Check node array
-8     spb_vn_unit, spb_vn_engine                  both         Variable node steps
+8     spb_vn_unit, spb_vn_engine, spb_vn_chain,   both         Variable node steps
+      spb_vn_merge
 9     spb_layer_sched, spb_msg_mem,               both         Layered schedule, message memory
       spb_frame_table, spb_page_alloc,
       spb_edge_fetch, spb_layer_issue,
       spb_layer_retire, spb_layer_admit,
       spb_c2v_write, spb_former_write,
       spb_dec_hold, spb_dec_buf
-10    spb_decision, spb_syndrome, spb_output      both         Decisions, row results, packing
+10    spb_decision, spb_decision_queue,           both         Decisions, row results, packing
+      spb_syndrome, spb_output
 11    spb_encoder                                 Offload      Encoder
 ====  ==========================================  ===========  ======================================
 
@@ -285,9 +287,9 @@ iterations.
 =====================================  ==========
 Measure                                Cycles
 =====================================  ==========
-Layer latency, average                 132.1
-Layer latency, maximum                 152
-Codeword interval, average             3,033
+Layer latency, average                 134.5
+Layer latency, maximum                 156
+Codeword interval, average             3,314.9
 =====================================  ==========
 
 The same run with the plusarg times=1, which the test list does not set, also reports
@@ -363,6 +365,27 @@ spb_syndrome    decision, coefficient, edge tag, poly                 row result
 Each check engine holds two sorter contexts that take alternate steps, so an engine
 accepts a step every n_m cycles for any budget up to 2.n_m. A VN engine takes two
 candidates per cycle and completes a step within n_m cycles.
+
+Both the VN engine and the decision look up each A or U entry among all entries of the
+other message. The symbol compare is registered, and the cost of the matching entry is
+selected in the next cycle, so no path runs from the compare into a wide OR or into the
+shifting context. The decision copies the 32 C2V costs beside the match bits, because the
+next edge can load its context while the last group of eight U entries is still being
+selected. The VN engine reads the B costs from its context instead. B moves during the A
+entries only in the pair that holds the last A entry and the first B entry (odd n_m),
+by one entry, so the match bits of that pair are moved down by one, and the B entry of
+that pair drops on a match with the A entry beside it. The match bits also reach the
+listed flags of B one pair late, which is still before any B entry that they mark is
+taken. The decision returns a symbol 9 cycles after its edge is accepted at n_m = 8
+and 12 cycles at n_m = 32 (make test, decision_nm8_gf64 and decision_nm32_gf64), and a
+VN step returns its result 15 cycles after acceptance at n_m = 8 and 39 cycles at
+n_m = 32 (vn_engine_nm8_gf64 and vn_engine_nm32_gf64).
+
+In the VN unit, each engine has its own step chain (``spb_vn_chain``), which holds the
+remaining siblings of a weight-3 or weight-4 column and feeds the engine's result back
+with the next one. ``spb_vn_merge`` keeps the order of the edges, holds the channel
+message of a weight-1 column and registers the output. The lane's decision queue is
+``spb_decision_queue``, an ``spb_core_ram_fifo`` of 32 messages.
 
 2.6 Forward-backward unit
 -------------------------
@@ -450,6 +473,10 @@ words 352 to 359 the hazard masks (four bits per layer, bit d - 1 for distance d
 layers per word). The header and state of each copy are held in registers. The column
 records, pivot marks and column links of the validator are described below and listed in
 Section 4.
+
+The slot registers, the copy headers and states, acceptance, the reference counts, the
+EDGE_DATA access and the events are in ``spb_prof_ctl``. ``spb_profile_mgr`` holds it
+beside the validator, the validation queue and the edge tables.
 
 The profile manager offers:
 
