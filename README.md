@@ -17,10 +17,9 @@ Both builds have an APB4 register port, one interrupt and one clock.
 This tree is the candidate for release 1.0. Every feature of the requirements is built
 and runs in `make test`, no test shows data corruption or a hang, and every target is
 met or listed with its best figure under Known Issues. It is not yet release 1.0,
-because `make pnr` has laid out only some of the units (see Implementation), the
+because `make pnr` has laid out only some of the units (see Implementation) and the
 code-change target is missed at the tops under the count of every idle cycle with a slot
-empty, and abort_wb_data_offload shows an abort that is ignored while the output writes
-of a job wait for their responses (both under Known Issues).
+empty (under Known Issues).
 
 ```
              APB4                       AXI4 (Offload)  or  AXI4-Stream in/out (Inline)
@@ -96,7 +95,7 @@ The scripts (Python, shell, Tcl and make files) hold the lines below.
 | --- | --- | --- |
 | .ci/ | run | 109 |
 | dv/formal/mutants/ | prove.py | 135 |
-| dv/netlist/ | netlist.py | 856 |
+| dv/netlist/ | netlist.py | 827 |
 | dv/scripts/ | accuracy.py, bp_ref.py, check_codes.py, check_regs_header.py, elab.ys, formal.sh, h_check.py, lint.sh, model_vs_galois.py, mutants.py, run_coverage.py, run_model_selftest.py, run_tests.py, spb_code.py | 2,852 |
 | dv/tests/cases/ | gen_codes.py, gen_squash_code.py | 882 |
 | rtl/ | spb_fb_sched_rom.py | 158 |
@@ -163,8 +162,8 @@ each into its own log in the build folder.
 | make soak | Reconfiguration soak of 10,000 frames on both builds (outside CI) |
 | make accuracy | Fixed-point model against floating-point BP, 5,000 frames per point (outside CI) |
 | make synth, make pnr | ASAP7 flow: both tops synthesized block by block and timed linked in OpenSTA, or one unit; layout of the units of syn/units.txt, or one unit (see Implementation, outside CI) |
-| make netlist, make xcheck | Gate-level simulation of synthesized units in Icarus with the ASAP7 cell and RAM macro models: a netlist against its RTL on random stimulus, and every unit of dv/netlist/units.txt started from X with its control outputs known after reset (outside CI, needs the OpenROAD flow) |
-| make netlist_top | One top-level test of the harness on a top built in Verilator from the block netlists of make synth, with cell models written from the ASAP7 Liberty views into the build folder, without checkers or coverage (outside CI) |
+| make netlist, make xcheck | Gate-level simulation of synthesized units in Icarus with the platform's ASAP7 cell models and the RAM macro models: a netlist against its RTL on random stimulus, and every unit of dv/netlist/units.txt started from X with its control outputs known after reset, the tops from their block netlists with the lane blocks as stand-ins (outside CI, needs the OpenROAD flow) |
+| make netlist_top | One top-level test of the harness on a top built in Verilator from the block netlists of make synth, with the platform's combinational cell models and the flop models of dv/netlist/asap7_flops.v, without checkers or coverage (outside CI) |
 
 The tests below were moved from make test to `make measure`, because they measure a
 figure without a target or repeat a target at length. Every target and feature they
@@ -233,6 +232,16 @@ because galois's default mode compiles the field and the matrix product with num
 every test. It took 4.1 s of CPU time instead of 9.9 s on the five frames of
 e2e_testcode_offload.
 
+The progress proofs of `make formal` count only the cycles in which the environment
+offers what the unit waits on, and leave stalls, aborts and error responses free. Their
+assumptions and depths are given below.
+
+| Proof | Assumptions | Sizes | Depth |
+| --- | --- | --- | --- |
+| ring_cq progress | jobs accepted only with room in their ring; completions name an open job; a write response only for a record whose two beats were sent; rings stop, restart and fill, writes fail, and the command, beats and responses stall freely | 4 rings, 16 jobs each, 4 writes in flight (full) | k-induction, depth 2; prog_cover reaches 16 |
+| out_packet progress | a result with data has ceil(bits/64) beats (1 to 4), offered only for the open result, with out_last on the last; sink and source stall freely | up to 4 data beats | k-induction, depth 3; bound reached |
+| inline_seq progress | jobs arrive after their burst has ended, with beats stored unless failed; rate recovery runs one job at a time, returns 1 to 2 LLR beats with the last no earlier than the last transmitted beat, then done; aborts, failures, length errors, sj_busy and every ready free | JOB_DEPTH 2, bursts of at most 2 beats | bounded, depth 22; prog_cover reaches 10 |
+
 ## Measured Results
 
 Every figure below was measured by the make target named with it. Cycle counts are at
@@ -244,13 +253,13 @@ named.
 | Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,308.5 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
 | Throughput, test code, 10 iterations, back to back, Offload top with a 500-cycle memory (target 3,600) | 3,306.4 cycles per codeword over 20 frames | make test (throughput_testcode_lat500_offload) |
 | Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory, 14 of 22 jobs retransmissions that combine with their HARQ buffers (target 3,600) | 3,308.4 cycles per codeword over 20 frames | make test (throughput_testcode_harq_offload) |
-| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,306.8 cycles per codeword | make test (throughput_testcode_inline) |
+| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,313.6 cycles per codeword (3,306.8 before the registered compares of the decision and VN engine) | make test (throughput_testcode_inline) |
 | Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword, on the RTL before the staging change | make measure (throughput_random_offload, throughput_random_inline) |
-| Throughput, test code, decoder core alone | 3,306.6 cycles per codeword over whole pairs of results | make test (dec_core_throughput) |
+| Throughput, test code, decoder core alone | 3,309.9 cycles per codeword over whole pairs of results | make test (dec_core_throughput) |
 | Frame timeline at the check node array, test code (no target) | 6,580.5 cycles from first to last edge, 46.1 to the next first edge in the slot, 122.5 to the result in the core; 6,587.4, 45.8 and 593.7 to the completion at the Offload top (200-cycle memory); 6,578.9, 47.1 and 167.7 at the Inline top | make test (dec_core_throughput, throughput_testcode_offload, throughput_testcode_inline) |
-| Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 132.1 cycles on average, 152 at most, issue to last result | make test (dec_core_layer_latency) |
+| Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 134.5 cycles on average, 156 at most, issue to last result | make test (dec_core_layer_latency) |
 | Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 20 cycles from the last edge of the frame that ended; 24 behind a long GF(256) frame; 0 at every change under the count of idle cycles with a slot empty | make test (dec_core_code_switch, dec_core_code_switch_long) |
-| Check node array idle at a code change at the tops, every cycle with a decoding slot empty while a job whose input is in waits (target at most 64, Verification, Section 5) | 0 at every change but these: the change to the second job, 395 cycles behind the GF(256) frame on both builds, 519 (Offload) and 382 (Inline) in the random sequences, 2,306 in the fragmented-pages case; 474 at one change of the random Inline sequence behind two 16-page frames | make test (code_switch_behind_gf256_*, code_switch_random_offload); make measure (code_switch_random_inline, code_switch_fragment_inline) |
+| Check node array idle at a code change at the tops, every cycle with a decoding slot empty while a job whose input is in waits (target at most 64, Verification, Section 5) | 0 at every change but these: the change to the second job, 395 (Inline) and 420 (Offload) cycles behind the GF(256) frame, 521 (Offload) and 382 (Inline) in the random sequences, 2,306 in the fragmented-pages case; 474 at one change of the random Inline sequence behind two 16-page frames | make test (code_switch_behind_gf256_*, code_switch_random_offload); make measure (code_switch_random_inline, code_switch_fragment_inline) |
 | Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 0 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment); make measure (code_switch_fragment_inline) |
 | Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,647 cycles to stage; the array idles 3,289 cycles between them | make test (dec_core_large_pair_wait) |
 | The 27-page frame behind a 16-page and a 12-page frame that decode together (design review R23) | 50,592 cycles to stage, 236 idle cycles at the array with a slot empty once its input is in | make test (dec_core_large_pair_wait) |
@@ -259,14 +268,16 @@ named.
 | DMA reads in flight at the Offload top (requirement eight) | 8 at a 400-cycle memory latency and never more, against a memory model that accepts 16; at most 8 writes | make test (dma_reads_in_flight_offload) |
 | Completion record write at a 200-cycle memory latency, up to four records in flight | 196.7 cycles from AW to B, 894.1 cycles per job | make test (dma_record_latency_offload) |
 | FB unit row interval, degree 4, B = 2.n_m | n_m cycles | make test (fb_unit_interval) |
-| FB unit row interval, degrees 5 to 12 (no target) | degree 12: 646.4 cycles per row at n_m = 32, B = 64; 356.6 at n_m = 16, B = 32 | make test (fb_unit_interval_long) |
+| FB unit row interval, degrees 5 to 12 (no target) | degree 12: 641.4 cycles per row at n_m = 32, B = 64; 356.6 at n_m = 16, B = 32 | make test (fb_unit_interval_long) |
+| FB unit message store per lane, before and after slot addressing | before: 6,430 cells, 841 um2 + 11,236 um2 in 40 fakeregfile_128x64; after: 8,754 cells, 1,145 um2 + 4,682 um2 in 20 fakeregfile_64x64 (8 lanes: 320 macros and 89,886 um2 before, 160 macros and 37,453 um2 after) | make synth UNIT=spb_fb_store |
+| Software abort while a job's output writes wait for their responses (four rounds, at the output AW and up to 300 cycles after it) | every round completes ABORTED with cause SW_ABORT after the held response, and the retransmission combines with the job's buffer | make test (abort_wb_data_offload) |
 | Former staging, test code / GF(256) N = 512 n_m = 32 | 573 / 2,141 cycles, 544 / 2,112 back to back | make test (sym_former_staging) |
 | Reconfiguration soak, random commits every 20 to 80 frames with bad-profile commits, codes of one to twelve message pages, Offload jobs on four rings with changing priorities (target 10,000 frames, none lost, duplicated or mismatched; at least half of the commits with a frame in flight) | 1,000 frames per build passed on the RTL before the decoder-core and job-path changes of this release: Offload 634,150 cycles, 21 commits (1 bad, 5 over a held job), 20 with frames in flight besides a held job, 6 of two to twelve pages; Inline 724,311 cycles, 22 commits (2 bad, 4 over a held job), all with frames in flight, 2 of two to five pages; every converged frame and encoder output satisfies H. The short soaks of make test pass on this RTL | make soak (SOAK_FRAMES=1000; 10,000 by default) |
 | First access after a reset that cut traffic (reads waiting for data, writes waiting for responses, a W beat offered, a burst or an output packet in mid-transfer, a random point) | pass on both builds: APB completes in the second cycle without wait states, the Inline header beat is taken in the second cycle and ends as BAD_PROFILE, Offload keeps RREADY and BREADY high and issues nothing before the next doorbell | make test (reset_cut_first_access_offload, reset_cut_first_access_inline) |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
-| Formal proofs (20 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); Inline issue within 8 cycles of acceptance (depth 12), packet end within 5 cycles of its result (depth 3), a ready completion record's write issued within 28 cycles with write responses at most one cycle late (depth 2, full sizes), encoder scans at least 5 cycles apart (depth 2) | make formal |
-| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M028 and M030 left the table as lines gone, and M036 and M037 were drawn for them and run alone (mutants.py run --ids) before CI | .ci/run (mutants.py run, prove.py) |
+| Formal proofs (22 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26 (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 4 data beats, bound reached), an Inline job issued within 11 (bounded to depth 22, 10 reached); encoder scans at least 5 cycles apart (depth 2). 700 s wall with FORMAL_JOBS=2 on 8 cores shared with layouts | make formal |
+| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M028, M030 and M012 left the table as lines gone, and M036, M037 and M038 were drawn for them and run alone (mutants.py run --ids) before CI; the miter of M010 follows the VN engine's lookup stage and was proved again (prove.py M010) | .ci/run (mutants.py run, prove.py) |
 | Line and branch coverage of rtl/ | 99.2% of line points (1,477 of 1,489) and 99.1% of branch points (2,168 of 2,188) after the listed exclusions; 153 of 154 cover points hit, the full VN order queue listed as a known miss. Measured before the last merge (HARQ stream overlap) and with four exclusions that had not yet followed their moved lines | make coverage |
 | CI steps, clean clone, 8 cores shared with other test runs, before the last merge and fixes | lint 78 s, elab 336 s (both builds side by side), test 3,126 s (232 passed, 5 known, 2 failed on the known-failure list check that the next commit fixed), coverage 7 s (failed on four moved exclusions, fixed in the same commit), mutant table 1 s, then side by side formal passed in 540 s, mutants passed in 433 s (24 rows killed, 6 equivalent rows not simulated) and the mutant proofs had proved M010 and were still on M013 after 15 minutes, whose miter, after the GF multiply moved into the package, is slow under yices; it now runs on bitwuzla, which proves it in 11 s (prove.py M013) | .ci/run |
 
@@ -281,23 +292,30 @@ about 600 cycles apart; over whole pairs it is 3,306.6.
 
 Both tops were synthesized block by block and timed linked in OpenSTA by `make synth`,
 before placement, at the ASAP7 slow corner and 480 MHz (period 2,083 ps), with the
-port delays of syn/constraint.sdc at the top's ports. The figures below were measured on
-this release's RTL before its last change (eight reset frame-width flops in the frame
-table).
+port delays, clock uncertainty, input driver and output load of syn/constraint.sdc at
+the top's ports. The figures below were measured on this release's RTL before the FB
+store slot change and the abort marks of the Offload results, with the message memory,
+staging and job-path changes; the earlier figures (RTL before those changes, constraint
+without uncertainty, driver and load) are given after them.
 
 | Top | Cells | Logic area (um2) | Macros | Macro area (um2) | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- | --- |
-| spb_offload | 4,684,981 | 634,391 | 498 | 299,001 | +201.8 | u_io sequencer queue through the job router to the page count of the frame table (u_io, u_router, u_dec_core.u_sched) |
-| spb_inline | 4,507,341 | 610,124 | 497 | 312,637 | +294.0 | APB read data through the registers and the profile manager (port to port) |
+| spb_offload | 4,592,206 (was 4,684,981) | 623,161 (was 634,391) | 498 | 299,001 | +221.3 (was +201.8) | APB read data through the registers and the profile manager (port to port) |
+| spb_inline | 4,410,125 (was 4,507,341) | 598,248 (was 610,124) | 497 | 312,637 | +213.3 (was +294.0) | APB read data through the registers and the profile manager (port to port) |
 
-No path fails in either top. The worst paths that cross blocks in spb_offload are the
-one above, APB reads through the profile manager (+315.9 ps), AXI inputs into the IO
-block (+455.0 ps), the registers into the IO block (+464.9 ps), the message memory into
-the scheduler (+473.8 ps) and the former through the job router into the DMA (+515.9 ps).
-The lane blocks' own worst paths are +772.2 ps (FB unit with its check engines) and over
-+1,100 ps for the others. Linking and timing took 358 s and 4.4 GB (spb_offload) and
-232 s and 3.7 GB (spb_inline); the block syntheses took about 55 minutes on a shared
-machine, two at a time, led by spb_msg_mem (1,658 s).
+No path fails in either top. The earlier worst path of spb_offload, from the I/O
+sequencer queue through the job router into the frame table's page count, now ends at
+the router's decoder job register and is not among the worst. The next paths that cross
+blocks in spb_offload run from the former through the job router into the I/O block
+(+367.7 ps), from the registers into the I/O block (+429.6 ps), from the decision
+blocks into the scheduler (+491.5 ps) and from the message memory into the scheduler
+(+504.4 ps). The lane blocks' own worst paths are +772.2 ps (FB unit with its check
+engines) and over +1,100 ps for the others. Linking and timing took 397 s and 4.0 GB
+(spb_offload) and 341 s and 3.3 GB (spb_inline); make synth took 5,318 s in all on a
+machine shared with layouts and test builds, led by spb_msg_mem (1,355 s). The FB
+store slot change takes each lane's store from 40 fakeregfile_128x64 to 20
+fakeregfile_64x64 (make synth UNIT=spb_fb_store), so each top holds 160 fewer macros;
+the tops were not synthesized again after it.
 
 Synthesis results of the units before placement, ASAP7 slow corner, 480 MHz, with 30% of
 the period on every port. Each was measured by `make synth UNIT=<unit>`, and a layout by
@@ -305,17 +323,20 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 
 | Unit | Cells | Area (um2) | Worst setup slack (ps) | Layout |
 | --- | --- | --- | --- | --- |
-| spb_fb_unit (whole, 6 check engines) | 308,939 | 41,913 + 40 fakeregfile_128x64 | +324 | not run |
-| spb_fb_pick | 2,888 | 313 | +100 | routed, 3,394 cells, 351 um2: setup +30 (slow) and +454 (fast), hold +8 (slow) and +46 (fast), 0 DRC |
+| spb_fb_unit (whole, 6 check engines) | 308,939 before the slot change, not re-run | 41,913 + 40 fakeregfile_128x64 before the slot change; the store now takes 20 fakeregfile_64x64 | +324 | not run |
+| spb_fb_pick | 2,993 | 334 | +39 | routed before the slot change, 3,394 cells, 351 um2: setup +30 (slow) and +454 (fast), hold +8 (slow) and +46 (fast), 0 DRC |
 | spb_fb_rows | 7,569 | 964 | +1,029 | not run |
 | spb_fb_out | 17,178 | 2,368 | +240 | not run |
 | spb_ecn | 45,412 | 6,175 | +942 | not run |
 | spb_former_lane | 8,339 | 1,210 | +1,027 | routed: +636 setup, +21 hold, 0 DRC |
 | spb_sym_former | 119,248 | 16,809 | +999 | not run |
 | spb_gf_perm | 8,293 | 1,172 | +682 | routed on the RTL before the package GF multiply (9,872 cells, 1,319 um2: setup +332 (slow) and +740 (fast), hold +20 (slow) and +47 (fast), 0 DRC) |
-| spb_vn_engine | 17,809 | 2,421 | +1,111 | detailed routing not finished in 5,400 s (507 violations left, port constraint before the clock reference) |
-| spb_vn_unit | 102,152 | 14,125 | +622 | not run |
-| spb_decision | 16,361 | 2,414 | +1,189 | routing not finished in 90 min |
+| spb_vn_engine | 17,859 | 2,493 | +832 (register to register +1,288) | not run on this RTL; the RTL before the registered compare global-routes with no overflow on any layer (M2 34%, M3 34% used) |
+| spb_vn_chain | 6,877 | 890 | +660 (register to register +1,640) | not run |
+| spb_vn_merge | 7,367 | 1,026 | +446 (register to register +1,354) | not run |
+| spb_vn_unit | 102,152 before the leaf modules, not re-run; glue with its sub-units as black boxes 27 cells, 2.6 um2 | 14,125 | +622 | not run |
+| spb_decision | 18,527 | 2,759 | +1,117 (register to register +1,531) | global route with no overflow on any layer (M2 34%, M3 28% used), slack +724 after global route; detailed routing under way at release |
+| spb_decision_queue | 5,584 | 771 + 1,873 in macros (8 fakeregfile_64x64) | +812 (register to register +1,340) | not run |
 | spb_dec_hold | 828 | 83 + 16 fakeregfile_128x64 | +556 | routed, 3,021 cells, 197 um2 + 16 macros: setup +412 (slow) and +636 (fast), hold +73 (slow) and +14 (fast), 0 DRC |
 | spb_layer_sched (whole, 8 frames) | 315,822 | 44,529 + 28 fakeregfile_128x64 | +23 (register to register +843) | not run |
 | spb_layer_retire | 7,376 | 944 | +601 | not run |
@@ -328,7 +349,8 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_frame_table | 10,867 | 1,535 | +764 | not run |
 | spb_page_alloc | 861 | 131 | +701 | not run |
 | spb_msg_mem | 208,260, was 302,439 (block of make synth) | 25,861 + 89,376 in macros (32 fakeram7_256x256), was 37,184 + 88,060 | +629.9 (register to register +1,174.5) | not run |
-| spb_profile_mgr | 94,109 | 10,210 + 92,115 in macros | +201 | not run |
+| spb_profile_mgr | 94,109 before the leaf module, not re-run; glue with its sub-units as black boxes 276 cells, 35.8 um2 | 10,210 + 92,115 in macros | +201 | not run |
+| spb_prof_ctl | 23,391 | 2,968 | -6,296 at the reset pins of its 2,540 reset flops, unbuffered in synthesis (register to register +1,273) | not run |
 | spb_prof_etab | 60,674 | 5,637 + 89,376 in macros | +397 | not run |
 | spb_prof_etab (COPIES=4, SYN_REDUCED=1 make synth) | 14,390 | 1,531 + 22,344 in macros (8 fakeram7_256x256) | +360 | not run |
 | spb_prof_validate | 12,274 | 1,677 + 2,739 in macros | +742 | not run |
@@ -345,7 +367,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_enc_solve | 32,334 | 4,218 + 4 macros | +730 | not run |
 | spb_gf_tables | 20,948 | 3,082 | +672 | not run |
 | spb_job_router | 21,702 | 3,386 | +555 (port to port, core abort to decoder abort) | not run |
-| spb_fb_store | 6,430 | 841 + 11,236 in macros (40 fakeregfile_128x64) | +553 | not run |
+| spb_fb_store | 8,754 | 1,145 + 4,682 in macros (20 fakeregfile_64x64) | +589 | not run |
 | spb_former_front | 17,459 | 2,502 | +634 | not run |
 | spb_ecn_sorter | 22,903 | 3,151 | +967 | not run |
 | spb_harq_ctl | 2,262 | 318 | +388 | not run |
@@ -354,7 +376,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_inline_seq | 3,854 | 526 | +502 | not run |
 | spb_layer_admit | 156 (was 211 with 896 pins) | 18.9 | +746 (22 pins) | routed before the narrow port on a 27 x 27 um die sized from its 896 pins, 275 cells: setup +621 (slow) and +709 (fast), hold +90 (slow) and +27 (fast), 0 DRC |
 | spb_syndrome | 1,044 | 138 | +640 | routed, 1,056 cells, 138 um2: setup +595 (slow) and +731 (fast), hold +79 (slow) and +48 (fast), 0 DRC |
-| spb_core_ram_fifo | 591 | 83 | +1,147 | routed, 610 cells, 84 um2: setup +1,088 (slow) and +1,297 (fast), hold +102 (slow) and +49 (fast), 0 DRC |
+| spb_core_ram_fifo (8 bits, depth 8; in the tops as spb_decision_queue) | 591 | 83 | +1,147 | routed, 610 cells, 84 um2: setup +1,088 (slow) and +1,297 (fast), hold +102 (slow) and +49 (fast), 0 DRC |
 | spb_core_fifo | 217 | 31 | +1,182 | not run |
 | spb_core_fork | 14 | 1.8 | +772 | routed, 25 cells, 2.6 um2: setup +714 (slow) and +776 (fast), hold +90 (slow) and +41 (fast), 0 DRC |
 | spb_rst_sync | 5 | 0.9 | +1,356 | not run |
@@ -369,56 +391,39 @@ with the port constraint of this release, those of spb_former_lane,
 spb_regs, spb_gf_perm and spb_fb_pick with the earlier one (port delays from the ideal
 clock edge), spb_gf_perm and spb_fb_pick also before the package change to eight frames.
 
-`make xcheck` synthesizes the units below, starts every flop at X in Icarus and checks
-that every listed control output is known after reset. All 28 pass; the 18 units from
-spb_layer_sched down were run on the RTL before the page table. On this release's RTL,
-the block netlist of spb_msg_mem (302,439 cells) and the netlist of spb_layer_sched
-(316,687 cells) pass too; the first run of the new spb_layer_sched found the C2V write
-ready unknown after reset, which the frame table's reset frame-width bits fixed. The decoder-core
-units were also checked as the block netlists of make synth, with the parameters they
-get in the tops (spb_layer_sched with its four sub-blocks, 303,717 cells, spb_msg_mem,
-spb_gf_perm, spb_fb_unit with its check engines, 312,647 cells, spb_regs and
-spb_job_router), on the RTL before the page table. `make netlist` compared the netlists of
-spb_offload_cpl and spb_dma with their RTL over 3,000 cycles of random stimulus without a
-mismatch, and the netlist of spb_decision in Verilator with the cell models written from
-the Liberty views (222,000 output bits equal).
+`make xcheck` starts every flop and every input that is not held (dv/netlist/units.txt)
+at X in Icarus, with the platform's ASAP7 cell models, and checks that every listed
+control output is known after reset. On the RTL before the FB store slot change and the
+abort marks, 13 units pass from their own synthesis (spb_regs, spb_dma, spb_rst_sync,
+spb_core_fork, spb_core_ram_fifo, spb_harq_ctl, spb_output, spb_rate_rec, spb_burst_fe,
+spb_harq_mem, spb_offload_cpl, spb_ring_cq, spb_ring_fe) and 13 from the block
+netlists of make synth (spb_regs, spb_inline_io, spb_offload_io, spb_encoder,
+spb_sym_former, spb_vn_unit, spb_decision, spb_fb_unit, spb_gf_perm, spb_syndrome,
+spb_operand_gather, spb_output, spb_msg_mem). spb_job_router, spb_profile_mgr (and
+spb_ctrl) and spb_layer_sched fail, because a ready follows the request fields while
+no request is made. Both tops pass from their block netlists, with the glue and single
+blocks started from X and the lane blocks as stand-ins checked alone (Verification,
+Section 7.2).
 
-| Unit | Cells | Icarus, 68 cycles from X |
-| --- | --- | --- |
-| spb_regs | 1,006 | 0.3 s |
-| spb_offload_cpl | 13,005 | 2.1 s |
-| spb_ring_cq | 27,005 | 5.0 s |
-| spb_dma | 23,289 | 5.4 s |
-| spb_ring_fe | 31,982 | 3.5 s |
-| spb_burst_fe | 6,259 | 0.6 s |
-| spb_job_router | 21,187 | 2.1 s |
-| spb_inline_io | 25,168 | 2.6 s |
-| spb_offload_io | 81,063 | 9.2 s |
-| spb_ctrl | 96,566 | 18.8 s |
-| spb_layer_sched | 301,140 | 34.5 s (compile 67.9 s, 2.9 GB) |
-| spb_msg_mem | 255,811 | 30.3 s (compile 35.5 s, 2.6 GB) |
-| spb_sym_former | 123,970 | 11.4 s |
-| spb_vn_unit | 101,986 | 12.1 s |
-| spb_encoder | 100,524 | 11.6 s |
-| spb_profile_mgr | 94,109 | 9.6 s |
-| spb_decision | 16,361 | 1.6 s |
-| spb_harq_mem | 11,506 | passed |
-| spb_operand_gather | 9,158 | passed |
-| spb_gf_perm | 8,281 | passed |
-| spb_rate_rec | 4,125 | passed |
-| spb_output | 2,878 | passed |
-| spb_harq_ctl | 2,262 | passed |
-| spb_syndrome | 1,044 | passed |
-| spb_core_ram_fifo | 591 | passed |
-| spb_core_fork | 14 | passed |
-| spb_rst_sync | 5 | passed |
-| spb_fb_unit (block netlist of make synth, with its check engines) | 312,647 | 31.9 s (2.8 GB) |
+| Check (make xcheck, Icarus) | Cells | Compile | Run |
+| --- | --- | --- | --- |
+| spb_inline, lanes as stand-ins | 822,301 | 162 s, 7.8 GB | 134 s, 2.8 GB |
+| spb_offload, lanes as stand-ins | 1,004,382 | 205 s, 9.5 GB | 152 s, 3.4 GB |
+| spb_layer_sched (block, 4 sub-blocks) | 319,613 | 50 s, 2.7 GB | 51 s (fails: c2v_ready, fdone_ready) |
+| spb_fb_unit (block, with check engines) | 312,647 | 53 s, 2.7 GB | 62 s |
+| spb_msg_mem (block) | 209,227 | 31 s, 2.0 GB | 29 s |
 
-`make netlist_top` built the Inline top in Verilator from the 17 block netlists of
-make synth (4,445,808 cells, RTL before the page table), with one Verilator library per
-block, in about 3,630 s of build time (peak 4.3 GB), and e2e_small64_inline (seed 22)
-passed on it in 121 s: 10 jobs, every one converged and equal to the model, and the H
-check passed.
+`make netlist` compared the netlists of spb_regs and spb_dma with their RTL on random
+stimulus without a mismatch, in Verilator with the platform's combinational models and
+the flop models of dv/netlist/asap7_flops.v.
+
+`make netlist_top` built the Inline top in Verilator from its 17 block netlists
+(4,410,125 cells). Its 11 block libraries took 5,734 s of build time (peak 3.8 GB) and
+the final build 231 s, and e2e_small64_inline (seed 1) passed in 199 s. The Offload top
+(19 netlists, 4,592,206 cells) reused the 9 libraries it shares with Inline and built 4
+more in 846 s; its final build took 191 s, and e2e_small64_offload passed in 208 s. In
+both tests 10 jobs converged, every one equal to the model, and the H check passed.
+Both ran on the netlists of the make synth above.
 
 ## Implementation
 
@@ -471,7 +476,7 @@ with their failure messages and do not fail `make test`.
 
 | Item | Reason |
 | --- | --- |
-| The second job stages behind the first | One former stages one frame at a time, so the second job of a sequence stages only after the first, and its staging runs while slot 1 is empty and the first frame issues alone. The code-change tests count these cycles: 395 in code_switch_behind_gf256_offload and code_switch_behind_gf256_inline, 519 in code_switch_random_offload, 382 in code_switch_random_inline and 2,306 in code_switch_fragment_inline (limit 64). The five tests are known failures. |
+| The second job stages behind the first | One former stages one frame at a time, and the block takes the second job's whole input ahead of the former (the burst buffer in Inline, the LLR read buffer in Offload). The second job's staging (573 cycles for the test code) therefore runs after the first frame has taken its slot, while slot 1 is empty and the first frame issues alone. The code-change tests count these cycles: 395 in code_switch_behind_gf256_inline, 420 in code_switch_behind_gf256_offload, 521 in code_switch_random_offload, 382 in code_switch_random_inline and 2,306 in code_switch_fragment_inline (limit 64). The decoder core, fed at the former's rate, counts 29 for the same change (dec_core_code_switch_long). Staging both frames side by side, or reading the input later, would only start the count later, and the array would take its edges no sooner (Design Review R29); a trial that read the last LLRs of each Offload input late passed the count (26) while the first frame's first edge came 203 cycles later. A second former with its own input stream was not designed. This is the second attempt at the target, and the five tests are known failures. |
 | A next frame whose channel pages do not fit beside a pair that fits | When two decoding frames leave fewer free pages than the next frame's channel group, the next frame stages only after one of them ends, although it fits beside the other (Design Review R25). code_switch_random_inline shows it behind two 16-page frames: 474 idle cycles for a 3-page frame. |
 | The next job waits for a frame identifier | Eight frames behind a slow GF(256) frame use every identifier, so the ninth job is accepted only when the first output leaves, while the GF(256) frame issues alone (Design Review R20). In dec_core_eight_frames the ninth job is accepted at cycle 48,896 and the slow frame issues alone from cycle 13,561 to 49,539. The decoder core testbench sends a job's LLRs only after the core accepts the job, so its count of idle cycles with a slot empty does not show this wait. No top-level test runs this case. |
 | A frame in a slot before it is mapped counts as holding the slot | A staged frame takes a free or sealed slot before its C2V pages are mapped, so the code-change count stops at slot entry even though its first layer waits for pages. For pairs of at most 32 pages the wait is the 13 cycles of the allocator; above 32 pages it lasts until the other frame ends (dec_core_large_pair_wait: a 12-page frame waits in its slot beside the 27-page frame while the array idles 36,429 cycles, 78 of them counted). |
@@ -483,26 +488,26 @@ with their failure messages and do not fail `make test`.
 | Message memory before-figures not re-measured | The synthesis of the earlier spb_msg_mem was not repeated with this release's flow, so its 302,439 cells and 88,060 um2 of macros come from the earlier make synth run. |
 | Column weights kept as a per-slot copy | An edge-table entry uses all 32 bits (link, layer and row ends, coefficient, column); carrying the 2-bit weight code needs 16 more bits per edge-table word. |
 | Profile manager edge-table selects and copy headers in flops | spb_prof_etab (60,674 of the profile manager's 94,109 cells) keeps five 256-bit 16:1 read selects, because merging the validation and EDGE_DATA channels would lengthen EDGE_DATA wait states past the specified four cycles. The 16 copy headers answer register reads without wait states. Validation takes 800 to 1,400 cycles longer than before its per-column RAM. |
-| FB unit stores take 320 fakeregfile_128x64 macros | Each row owns fixed regions in five banks; a slot table would save about 17% of the macro area. |
+| FB unit store above n_m = 16 | A V message above n_m = 16 is written and read over two cycles, and an input waits while an F or B result that shares its banks is written. Degrees 2 to 4 still enter every n_m cycles (fb_unit_interval). |
 | HARQ streams on one process are serialized | In Offload a HARQ stream starts while the write response of the one before it is owed, unless both name one HARQ process; a job on a held process stops the job queue until the release. Output writes and up to four completion records are in flight at once. The decoder core sets the pace, so the test-code figures at the Offload top are within a few cycles per codeword of the Inline top and the decoder core at 200 and 500 cycles of memory latency. |
 | Weight-4 columns lose about 0.7 dB against BP | Algorithm, Section 10: the max-log arithmetic has no correction of the listed costs, and the offset cannot recover it (a float min-sum decoder shows the same loss). |
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
 | Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,308.5 cycles per codeword at the Offload top gives 111.4 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
-| Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 646.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
+| Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 641.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
 | Soak of 10,000 frames on this release's RTL not run | 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release (make soak SOAK_FRAMES=1000, 2,576 s Offload and 2,773 s Inline on a heavily loaded machine). 10,000 frames take about 6.3 and 7.2 million cycles, estimated at 2.5 to 3 hours per build on a free core, so the default SOAK_TIMEOUT of 14,400 s is enough only on a lightly loaded machine. In the Inline run no commit under traffic had six or more pages. |
 | Short soak tests over their time aim | soak_inline (100 frames, 138,000 cycles) and soak_bad_offload (100 frames, 132,840 cycles) are estimated at about three minutes each on an idle machine, because loading the multi-page profiles before the traffic takes most of their cycles. |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
 | Layout of most units not run | make pnr over the whole of syn/units.txt has not been run. Laid out with this release's port constraint: spb_dma, spb_dec_hold, spb_core_fork, spb_syndrome, spb_core_ram_fifo, spb_enc_pack, spb_former_write; with the earlier one: spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick. spb_vn_engine stopped in detailed routing at the 5,400 s limit (507 violations left, earlier constraint) and spb_decision did not finish detailed routing in 90 minutes, one attempt each on a shared machine. spb_ecn is now laid out through spb_ecn_sorter, spb_prof_etab at four copies and spb_layer_issue with two-entry lane queues; none of these three layouts has been run. The logic of a split unit between its sub-units (the glue of spb_dec_core, spb_fb_unit and others) is not laid out, and the reduced spb_msg_mem (27,814 cells and 32 macros) was not tried. spb_layer_admit routed clean on a die sized from its pin count (before its narrow port). |
 | Layouts before the clock uncertainty, drive and load | Every layout listed except spb_layer_admit, and the linked-top synthesis, ran before the constraint gained 50 ps setup and 20 ps hold uncertainty, a driving cell and an output load. Units with little margin (spb_fb_pick, spb_layer_sched at its ports) may now fail. The next make synth re-synthesizes every block, because the constraint and configuration changed. |
-| Offload worst path not re-timed | The path of +201.8 ps from the I/O sequencer queue through the job router into the frame table's page count now ends at the router's decoder job register. The linked tops have not been synthesized since this change, nor since the message memory, staging and job-path changes of this release. |
+| Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops; register to register +1,273). The layout buffers the reset. |
 | Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma) and +14 ps (spb_dec_hold), because the flow repairs hold to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
-| Netlist simulation of the tops | make netlist_top ran one short test (e2e_small64_inline) on the Inline netlists of the RTL before the page table; the Offload netlist top was not built. It runs without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it, and whether the block libraries start from the harness's random state was not checked. The glue was not started from X in Icarus, which would need the whole top (about 40 GB); every block was, as a unit. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted; the comparison needs stimulus that follows the protocol. The control-output lists of dv/netlist/units.txt are written by hand. |
+| Netlist simulation of the tops | make netlist_top runs one short test per top (e2e_small64_inline, e2e_small64_offload) without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it. Whether the block libraries start from the harness's random state was not checked. The whole tops were not started from X, because Icarus would need about 42 GB; make xcheck starts each top's glue and single blocks from X, with the lane blocks as stand-ins checked alone. spb_job_router (core_job_ready), spb_profile_mgr and spb_ctrl (et_req_ready, et_rsp_valid) and spb_layer_sched (c2v_ready, fdone_ready) fail make xcheck alone, because each ready follows the request fields while no request is made; the tops' control outputs stay known. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted. The control and held port lists of dv/netlist/units.txt are written by hand. The gate-level runs used the netlists of the RTL before the FB store slot change and the abort marks. |
 | Read data of the RAM wrappers is not held with macros (ram_macros_hold) | The wrappers promise read data only in the cycle after the read (Microarchitecture, Section 4); the register arrays hold it, the macro models do not. The top-level tests on the macro models pass. |
 | VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
-| Formal bounds at small settings | The completion-queue progress bound (a ready record's write issued within 28 cycles, or 15 plus stalls) is proved with write responses at most one cycle late (simulation checks the stall-based form at any latency); the sorter saturation proof runs at GF(64) with n_m = 8. The bounded progress proofs of inline_seq, out_packet and ring_cq assume ports that never stall (every port ready, no abort, a sink always ready, room in every ring with no failed write), so they bound the latency of a pipeline without stalls, not freedom from hangs. |
+| Formal bounds at small settings | The progress bounds count only cycles in which the environment offers what the unit waits on, so they bound a unit's own delay, not how long its neighbours stall. The Inline issue bound (11 counted cycles) is a bounded proof to depth 22 at JOB_DEPTH = 2 with bursts and rate-recovery outputs of at most two beats, because k-induction does not close without lemmas on the sequencer state under aborts; its rate-recovery and burst-buffer rules are written from the ports, and its checker keeps the bound for windows with every port ready. The output packet bound is proved for up to four data beats and asserted in simulation at any length. The sorter saturation proof runs at GF(64) with n_m = 8. |
 | CI over its aims | The replay of the recorded test seconds over the measured build times gives about 39 minutes for the whole run on 8 free cores and 140 minutes on 2 (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. No clean-clone run has been made since the unit testbenches moved to -O1. make test is bound by CPU time: the four top models take about 900 s of CPU time each to build, and the top-level tests run at a few hundred cycles per second. About half of the simulator's CPU time goes to the check engines of the eight FB units, which are evaluated in every cycle, idle or not (perf on reg_reset_values_offload and e2e_testcode_offload). Not done yet: building the tops once with the RAM macro models and coverage (two top builds less, a test step of about 1,370 s on 8 cores and 5,490 s on 2 in the same replay), sharing the FB unit model between the builds, and shorter feature tests in make test. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
 | Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers, the environment of the two completion-queue proofs, the read and write round-robin picks of spb_dma, and the port list of spb_offload_seq with that of spb_offload_stream, which it passes through. |
