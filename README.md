@@ -331,13 +331,13 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_former_lane | 8,339 | 1,210 | +1,027 | routed: +636 setup, +21 hold, 0 DRC |
 | spb_sym_former | 119,248 | 16,809 | +999 | not run |
 | spb_gf_perm | 8,293 | 1,172 | +682 | routed on the RTL before the package GF multiply (9,872 cells, 1,319 um2: setup +332 (slow) and +740 (fast), hold +20 (slow) and +47 (fast), 0 DRC) |
-| spb_vn_engine | 17,859 | 2,493 | +832 (register to register +1,288) | not run on this RTL; the RTL before the registered compare global-routes with no overflow on any layer (M2 34%, M3 34% used) |
+| spb_vn_engine | 17,859 | 2,493 | +832 (register to register +1,288) | not run on this RTL; the RTL before the registered compare global-routes with no overflow on any layer (M2 34%, M3 34% used) and had 2,899 violations at 90% of the first detailed-routing pass when stopped after 80 minutes |
 | spb_vn_chain | 6,877 | 890 | +660 (register to register +1,640) | not run |
 | spb_vn_merge | 7,367 | 1,026 | +446 (register to register +1,354) | not run |
 | spb_vn_unit | 102,152 before the leaf modules, not re-run; glue with its sub-units as black boxes 27 cells, 2.6 um2 | 14,125 | +622 | not run |
 | spb_decision | 18,527 | 2,759 | +1,117 (register to register +1,531) | global route with no overflow on any layer (M2 34%, M3 28% used), slack +724 after global route; detailed routing under way at release |
 | spb_decision_queue | 5,584 | 771 + 1,873 in macros (8 fakeregfile_64x64) | +812 (register to register +1,340) | not run |
-| spb_dec_hold | 828 | 83 + 16 fakeregfile_128x64 | +556 | routed, 3,021 cells, 197 um2 + 16 macros: setup +412 (slow) and +636 (fast), hold +73 (slow) and +14 (fast), 0 DRC |
+| spb_dec_hold | 828 | 83 + 16 fakeregfile_128x64 | +556 | routed with this release's constraint, 3,176 cells, 208 um2 + 16 macros: setup +303 (slow) and +563 (fast), hold +73 (slow) and +3 (fast), 0 DRC |
 | spb_layer_sched (whole, 8 frames) | 315,822 | 44,529 + 28 fakeregfile_128x64 | +23 (register to register +843) | not run |
 | spb_layer_retire | 7,376 | 944 | +601 | not run |
 | spb_layer_issue | 68,459 | 9,443 | +242 | not run |
@@ -364,7 +364,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_enc_out | 25,938 | 3,560 | +778 | not run |
 | spb_enc_pack | 1,439 | 233 | +1,214 | routed, 1,535 cells, 243 um2: setup +890 (slow) and +1,207 (fast), hold +79 (slow) and +36 (fast), 0 DRC |
 | spb_enc_scan | 10,465 | 1,459 + 1 macro | +710 | not run |
-| spb_enc_solve | 32,334 | 4,218 + 4 macros | +730 | not run |
+| spb_enc_solve | 32,334 | 4,218 + 4 macros | +730 | placed, clock tree and global route done in 2 h 5 min; stopped at pin access of detailed routing after 2 h 18 min |
 | spb_gf_tables | 20,948 | 3,082 | +672 | not run |
 | spb_job_router | 21,702 | 3,386 | +555 (port to port, core abort to decoder abort) | not run |
 | spb_fb_store | 8,754 | 1,145 + 4,682 in macros (20 fakeregfile_64x64) | +589 | not run |
@@ -374,11 +374,11 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_harq_mem | 11,506 | 1,424 + 8 macros | +373 | not run |
 | spb_offload_seq | 10,176 | 1,396 | +502 | not run |
 | spb_inline_seq | 3,854 | 526 | +502 | not run |
-| spb_layer_admit | 156 (was 211 with 896 pins) | 18.9 | +746 (22 pins) | routed before the narrow port on a 27 x 27 um die sized from its 896 pins, 275 cells: setup +621 (slow) and +709 (fast), hold +90 (slow) and +27 (fast), 0 DRC |
+| spb_layer_admit | 156 (was 211 with 896 pins) | 18.9 | +746 (22 pins) | routed with this release's constraint, 174 cells, 19.6 um2: setup +595 (slow) and +699 (fast), hold +80 (slow) and +27 (fast), 0 DRC |
 | spb_syndrome | 1,044 | 138 | +640 | routed, 1,056 cells, 138 um2: setup +595 (slow) and +731 (fast), hold +79 (slow) and +48 (fast), 0 DRC |
 | spb_core_ram_fifo (8 bits, depth 8; in the tops as spb_decision_queue) | 591 | 83 | +1,147 | routed, 610 cells, 84 um2: setup +1,088 (slow) and +1,297 (fast), hold +102 (slow) and +49 (fast), 0 DRC |
 | spb_core_fifo | 217 | 31 | +1,182 | not run |
-| spb_core_fork | 14 | 1.8 | +772 | routed, 25 cells, 2.6 um2: setup +714 (slow) and +776 (fast), hold +90 (slow) and +41 (fast), 0 DRC |
+| spb_core_fork | 14 | 1.8 | +772 | routed with this release's constraint, 25 cells, 2.6 um2: setup +644 (slow) and +717 (fast), hold +70 (slow) and +21 (fast), 0 DRC |
 | spb_rst_sync | 5 | 0.9 | +1,356 | not run |
 
 The unit rows of spb_layer_sched, spb_c2v_write, spb_frame_table, spb_page_alloc and
@@ -497,8 +497,7 @@ with their failure messages and do not fail `make test`.
 | Soak of 10,000 frames on this release's RTL not run | 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release (make soak SOAK_FRAMES=1000, 2,576 s Offload and 2,773 s Inline on a heavily loaded machine). 10,000 frames take about 6.3 and 7.2 million cycles, estimated at 2.5 to 3 hours per build on a free core, so the default SOAK_TIMEOUT of 14,400 s is enough only on a lightly loaded machine. In the Inline run no commit under traffic had six or more pages. |
 | Short soak tests over their time aim | soak_inline (100 frames, 138,000 cycles) and soak_bad_offload (100 frames, 132,840 cycles) are estimated at about three minutes each on an idle machine, because loading the multi-page profiles before the traffic takes most of their cycles. |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
-| Layout of most units not run | make pnr over the whole of syn/units.txt has not been run. Laid out with this release's port constraint: spb_dma, spb_dec_hold, spb_core_fork, spb_syndrome, spb_core_ram_fifo, spb_enc_pack, spb_former_write; with the earlier one: spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick. spb_vn_engine stopped in detailed routing at the 5,400 s limit (507 violations left, earlier constraint) and spb_decision did not finish detailed routing in 90 minutes, one attempt each on a shared machine. spb_ecn is now laid out through spb_ecn_sorter, spb_prof_etab at four copies and spb_layer_issue with two-entry lane queues; none of these three layouts has been run. The logic of a split unit between its sub-units (the glue of spb_dec_core, spb_fb_unit and others) is not laid out, and the reduced spb_msg_mem (27,814 cells and 32 macros) was not tried. spb_layer_admit routed clean on a die sized from its pin count (before its narrow port). |
-| Layouts before the clock uncertainty, drive and load | Every layout listed except spb_layer_admit, and the linked-top synthesis, ran before the constraint gained 50 ps setup and 20 ps hold uncertainty, a driving cell and an output load. Units with little margin (spb_fb_pick, spb_layer_sched at its ports) may now fail. The next make synth re-synthesizes every block, because the constraint and configuration changed. |
+| Layout of most units not run | make pnr over the whole of syn/units.txt has not finished. With this release's constraint (clock uncertainty, input drive and output load), spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>). spb_enc_solve reached detailed routing after 2 h 5 min and was stopped at 2 h 18 min. spb_vn_engine (RTL before its registered compare) had 2,899 violations at 90% of its first detailed-routing pass after 80 minutes and was stopped, and spb_decision on this release's RTL global-routed with no overflow (M2 34%, M3 28% used) and was stopped at pin access. Both global routes show no overflow on any layer, so their open detailed routing is local (pin access or density) rather than congestion from the RTL; the compares were registered anyway. The other layouts of the unit table (spb_dma, spb_syndrome, spb_core_ram_fifo, spb_enc_pack, spb_former_write, spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick) ran before the uncertainty, drive and load, and none of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2) or the reduced spb_msg_mem has been laid out. The glue of a split unit is not laid out: spb_vn_unit keeps 27 cells and spb_profile_mgr 276 beside their leaf modules, and the glue of the other split units was not measured. |
 | Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops; register to register +1,273). The layout buffers the reset. |
 | Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma) and +14 ps (spb_dec_hold), because the flow repairs hold to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
