@@ -293,29 +293,30 @@ about 600 cycles apart; over whole pairs it is 3,306.6.
 Both tops were synthesized block by block and timed linked in OpenSTA by `make synth`,
 before placement, at the ASAP7 slow corner and 480 MHz (period 2,083 ps), with the
 port delays, clock uncertainty, input driver and output load of syn/constraint.sdc at
-the top's ports. The figures below were measured on this release's RTL before the FB
-store slot change and the abort marks of the Offload results, with the message memory,
-staging and job-path changes; the earlier figures (RTL before those changes, constraint
-without uncertainty, driver and load) are given after them.
+the top's ports. The figures below were measured on this release's RTL; the earlier
+figures in parentheses come from the previous release (before the message memory,
+staging, job-path, FB store and lane pipeline changes, and before the constraint had
+uncertainty, driver and load).
 
 | Top | Cells | Logic area (um2) | Macros | Macro area (um2) | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- | --- |
-| spb_offload | 4,592,206 (was 4,684,981) | 623,161 (was 634,391) | 498 | 299,001 | +221.3 (was +201.8) | APB read data through the registers and the profile manager (port to port) |
-| spb_inline | 4,410,125 (was 4,507,341) | 598,248 (was 610,124) | 497 | 312,637 | +213.3 (was +294.0) | APB read data through the registers and the profile manager (port to port) |
+| spb_offload | 4,580,281 (4,684,981) | 624,742 (634,391) | 338 (498) | 247,632 (299,001) | +194.2 (+201.8) | APB read data through the registers and the profile manager (port to port) |
+| spb_inline | 4,397,588 (4,507,341) | 599,769 (610,124) | 337 (497) | 261,268 (312,637) | +229.4 (+294.0) | APB read data through the registers and the profile manager (port to port) |
 
 No path fails in either top. The earlier worst path of spb_offload, from the I/O
 sequencer queue through the job router into the frame table's page count, now ends at
 the router's decoder job register and is not among the worst. The next paths that cross
 blocks in spb_offload run from the former through the job router into the I/O block
-(+367.7 ps), from the registers into the I/O block (+429.6 ps), from the decision
-blocks into the scheduler (+491.5 ps) and from the message memory into the scheduler
-(+504.4 ps). The lane blocks' own worst paths are +772.2 ps (FB unit with its check
-engines) and over +1,100 ps for the others. Linking and timing took 397 s and 4.0 GB
-(spb_offload) and 341 s and 3.3 GB (spb_inline); make synth took 5,318 s in all on a
-machine shared with layouts and test builds, led by spb_msg_mem (1,355 s). The FB
-store slot change takes each lane's store from 40 fakeregfile_128x64 to 20
-fakeregfile_64x64 (make synth UNIT=spb_fb_store), so each top holds 160 fewer macros;
-the tops were not synthesized again after it.
+(+328.8 ps), from the decision blocks into the scheduler (+491.5 ps), from the message
+memory into the scheduler (+504.4 ps) and from the scheduler through the FB unit, GF
+permutation and VN unit into the operand gather (+525.4 ps). The lane blocks' own worst
+paths are +740.4 ps (FB unit with its check engines) and over +1,100 ps for the others.
+The FB store slot change takes 160 macros and about 51,000 um2 of macro area out of each
+top (40 fakeregfile_128x64 per lane became 20 fakeregfile_64x64). Linking and timing
+took 304 s and 4.0 GB (spb_offload) and 208 s and 3.3 GB (spb_inline), and make synth
+took 2,880 s in all on a machine shared with layouts and a CI run. An earlier run on
+this release's RTL before the FB store, decision and VN engine changes gave 4,592,206
+and 4,410,125 cells, 498 and 497 macros, and +221.3 and +213.3 ps.
 
 Synthesis results of the units before placement, ASAP7 slow corner, 480 MHz, with 30% of
 the period on every port. Each was measured by `make synth UNIT=<unit>`, and a layout by
