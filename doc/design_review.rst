@@ -114,7 +114,7 @@ The findings and their status are listed below.
    * - R19
      - Output writes and HARQ streams run one request at a time in the Offload sequencer and result path.
      - medium
-     - Output writes no longer wait for their responses, up to four completion records are in flight (in order per ring, each after its own data's responses), and HARQ streams of different processes overlap, while a job on a held process waits for its release. The decoder core sets the pace, so the test-code figures at the Offload top hardly moved (3,308.5 cycles per codeword with a 200-cycle memory latency in throughput_testcode_offload of make test, target 3,600). A software abort that arrives after a job's result has left the core is kept by sequence number in the result path and applied when the job's completion leaves the queue, so an abort while the output writes wait for their responses ends the job as ABORTED.
+     - Output writes no longer wait for their responses, up to four completion records are in flight (in order per ring, each after its own data's responses), and HARQ streams of different processes overlap, while a job on a held process waits for its release. The decoder core sets the pace, so the test-code figures at the Offload top hardly moved (3,319.2 cycles per codeword with a 200-cycle memory latency in throughput_testcode_offload of make test on this release, target 3,600). A software abort that arrives after a job's result has left the core is kept by sequence number in the result path and applied when the job's completion leaves the queue, so an abort while the output writes wait for their responses ends the job as ABORTED.
      - throughput_testcode_offload, throughput_testcode_lat500_offload, throughput_testcode_harq_offload; offload_slow_memory in make measure; abort_wb_data_offload and ring_late_aborts for the abort window.
    * - R20
      - Eight frames are in the core behind a slow GF(256) frame, one decoding beside it and the others finished and waiting for their outputs. The next job finds no free frame identifier, so one slot stays empty while the slow frame issues alone. A reused identifier could also take a slot on the mapped mark of its previous frame.
@@ -184,8 +184,8 @@ tests at the tops count every idle cycle in which a decoding slot is empty while
 whose input is in waits (Verification, Section 5). Under that count every change of the
 five tests measures 0 but two kinds. The second job of a sequence stages only after the
 first, because one former stages one frame at a time, so its staging runs while slot 1
-is empty (R29, 395 cycles in code_switch_behind_gf256_inline, 420 in
-code_switch_behind_gf256_offload, 521 in code_switch_random_offload, 382 in
+is empty (R29, 395 cycles in code_switch_behind_gf256_inline, 412 in
+code_switch_behind_gf256_offload, 526 in code_switch_random_offload, 382 in
 code_switch_random_inline and 2,306 in code_switch_fragment_inline). The decoder core
 counts 29 cycles for the same change when its LLRs arrive at the former's rate
 (dec_core_code_switch_long), so the difference is the time in which the block holds the

@@ -129,7 +129,7 @@ test compares each result with the model bit for bit (Section 3).
      - passes
    * - About 100 Mbit/s of decoded information at 10 iterations
      - Section 5 below
-     - Follows from throughput_testcode (768 information bits per 3,308.5 cycles, 111.4
+     - Follows from throughput_testcode (768 information bits per 3,319.2 cycles, 111.1
        Mbit/s at 480 MHz)
      - partly. The tops meet 480 MHz in synthesis before placement only (Section 7)
 
@@ -301,7 +301,7 @@ The four targets of the statement of work are given below with their limits.
        throughput_testcode_lat500_offload (500-cycle memory),
        throughput_testcode_harq_offload (200-cycle memory, with 14 of the 22 jobs
        retransmissions that combine with their HARQ buffers)
-     - 3,308.5, 3,306.8, 3,306.4 and 3,308.4 cycles
+     - 3,319.2, 3,313.6, 3,314.4 and 3,318.5 cycles
      - passes
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles
@@ -309,9 +309,9 @@ The four targets of the statement of work are given below with their limits.
        code_switch_behind_gf256_inline, code_switch_random_offload and dec_core_fragment
        in make test, code_switch_random_inline and code_switch_fragment_inline in make
        measure
-     - At most 20 cycles in the core and 12 behind free pages split into short runs. At
-       the tops 0 at every change but the change to the second job (395 Inline and 420
-       Offload behind the GF(256) frame, 521 and 382 in the random sequences, 2,306 in
+     - At most 19 cycles in the core (24 behind a long GF(256) frame) and 12 behind free pages split into short runs. At
+       the tops 0 at every change but the change to the second job (395 Inline and 412
+       Offload behind the GF(256) frame, 526 and 382 in the random sequences, 2,306 in
        code_switch_fragment_inline) and one change behind two 16-page frames in
        code_switch_random_inline (474 cycles)
      - listed miss. The five top-level code_switch tests count every idle cycle with a slot
@@ -476,7 +476,7 @@ README, Measured Results.
        Interface Specification
      - passes
    * - make coverage (90% of lines and branches, every cover point)
-     - 99.5% of lines, 98.9% of branches, 151 of 152 cover points (the full VN order
+     - 99.5% of lines, 99.2% of branches, 154 of 155 cover points (the full VN order
        queue is a known miss)
      - partly
    * - make formal at small sizes
@@ -488,10 +488,10 @@ README, Measured Results.
      - 24 caught, 6 proved equivalent, none waived
      - passes
    * - CI within half an hour
-     - Estimated at about 46 minutes on 8 free cores and 168 minutes on 2 after the long
-       measurements moved to make measure (README, Testing). The last clean-clone run of
-       .ci/run, on 8 cores shared with other test runs, took 3,126 s for make test
-       alone. No whole run has been timed on a free machine
+     - Estimated at about 39 minutes on 8 free cores and 140 minutes on 2 (README,
+       Testing). The last clean-clone run of .ci/run took 3,852 s, 2,962 s of it in make
+       test, on 8 cores shared with make synth and three layouts. No whole run has been
+       timed on a free machine
      - listed miss
    * - make synth of the full design at 480 MHz
      - Both tops synthesized block by block and timed linked in OpenSTA with positive

@@ -186,10 +186,10 @@ e2e_large_frames_offload and e2e_large_frames_inline stay in make test at full l
 With the moves above, the Inline one is the only top-level test of the Inline build that
 decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
 
-The step times of `.ci/run` below are estimates. A clean-clone run on 8 cores shared
-with other test runs measured lint 78 s, elab 336 s and make test 3,126 s (Measured
-Results), before the unit testbenches moved to -O1, which leaves the estimates
-unconfirmed. The test step was estimated by replaying make test's scheduling (build
+The step times of `.ci/run` below are estimates. A clean-clone run of this release on
+8 cores shared with make synth of both tops and three layouts measured lint 68 s, elab
+391 s, make test 2,962 s and 3,852 s in all (Measured Results), so the estimates for
+free cores are unconfirmed. The test step was estimated by replaying make test's scheduling (build
 slots, workers and the longest-first order of dv/scripts/run_tests.py) over the seconds
 of dv/tests/test_seconds.txt, with the cores shared evenly between running jobs. The
 builds were measured in CPU time (user and system, with GNU time around the make rule
@@ -250,16 +250,16 @@ named.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,308.5 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 500-cycle memory (target 3,600) | 3,306.4 cycles per codeword over 20 frames | make test (throughput_testcode_lat500_offload) |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory, 14 of 22 jobs retransmissions that combine with their HARQ buffers (target 3,600) | 3,308.4 cycles per codeword over 20 frames | make test (throughput_testcode_harq_offload) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,319.2 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 500-cycle memory (target 3,600) | 3,314.4 cycles per codeword over 20 frames | make test (throughput_testcode_lat500_offload) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory, 14 of 22 jobs retransmissions that combine with their HARQ buffers (target 3,600) | 3,318.5 cycles per codeword over 20 frames | make test (throughput_testcode_harq_offload) |
 | Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,313.6 cycles per codeword (3,306.8 before the registered compares of the decision and VN engine) | make test (throughput_testcode_inline) |
 | Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword, on the RTL before the staging change | make measure (throughput_random_offload, throughput_random_inline) |
 | Throughput, test code, decoder core alone | 3,309.9 cycles per codeword over whole pairs of results | make test (dec_core_throughput) |
 | Frame timeline at the check node array, test code (no target) | 6,580.5 cycles from first to last edge, 46.1 to the next first edge in the slot, 122.5 to the result in the core; 6,587.4, 45.8 and 593.7 to the completion at the Offload top (200-cycle memory); 6,578.9, 47.1 and 167.7 at the Inline top | make test (dec_core_throughput, throughput_testcode_offload, throughput_testcode_inline) |
 | Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 134.5 cycles on average, 156 at most, issue to last result | make test (dec_core_layer_latency) |
 | Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 20 cycles from the last edge of the frame that ended; 24 behind a long GF(256) frame; 0 at every change under the count of idle cycles with a slot empty | make test (dec_core_code_switch, dec_core_code_switch_long) |
-| Check node array idle at a code change at the tops, every cycle with a decoding slot empty while a job whose input is in waits (target at most 64, Verification, Section 5) | 0 at every change but these: the change to the second job, 395 (Inline) and 420 (Offload) cycles behind the GF(256) frame, 521 (Offload) and 382 (Inline) in the random sequences, 2,306 in the fragmented-pages case; 474 at one change of the random Inline sequence behind two 16-page frames | make test (code_switch_behind_gf256_*, code_switch_random_offload); make measure (code_switch_random_inline, code_switch_fragment_inline) |
+| Check node array idle at a code change at the tops, every cycle with a decoding slot empty while a job whose input is in waits (target at most 64, Verification, Section 5) | 0 at every change but these: the change to the second job, 395 (Inline) and 412 (Offload) cycles behind the GF(256) frame, 526 (Offload) and 382 (Inline) in the random sequences, 2,306 in the fragmented-pages case; 474 at one change of the random Inline sequence behind two 16-page frames. The make measure figures (382, 474, 2,306) were measured on the RTL before the registered compares of the decision and VN engine | make test (code_switch_behind_gf256_*, code_switch_random_offload); make measure (code_switch_random_inline, code_switch_fragment_inline) |
 | Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 0 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment); make measure (code_switch_fragment_inline) |
 | Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,647 cycles to stage; the array idles 3,289 cycles between them | make test (dec_core_large_pair_wait) |
 | The 27-page frame behind a 16-page and a 12-page frame that decode together (design review R23) | 50,592 cycles to stage, 236 idle cycles at the array with a slot empty once its input is in | make test (dec_core_large_pair_wait) |
@@ -278,8 +278,8 @@ named.
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
 | Formal proofs (22 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26 (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 4 data beats, bound reached), an Inline job issued within 11 (bounded to depth 22, 10 reached); encoder scans at least 5 cycles apart (depth 2). 700 s wall with FORMAL_JOBS=2 on 8 cores shared with layouts | make formal |
 | Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M028, M030 and M012 left the table as lines gone, and M036, M037 and M038 were drawn for them and run alone (mutants.py run --ids) before CI; the miter of M010 follows the VN engine's lookup stage and was proved again (prove.py M010) | .ci/run (mutants.py run, prove.py) |
-| Line and branch coverage of rtl/ | 99.2% of line points (1,477 of 1,489) and 99.1% of branch points (2,168 of 2,188) after the listed exclusions; 153 of 154 cover points hit, the full VN order queue listed as a known miss. Measured before the last merge (HARQ stream overlap) and with four exclusions that had not yet followed their moved lines | make coverage |
-| CI steps, clean clone, 8 cores shared with other test runs, before the last merge and fixes | lint 78 s, elab 336 s (both builds side by side), test 3,126 s (232 passed, 5 known, 2 failed on the known-failure list check that the next commit fixed), coverage 7 s (failed on four moved exclusions, fixed in the same commit), mutant table 1 s, then side by side formal passed in 540 s, mutants passed in 433 s (24 rows killed, 6 equivalent rows not simulated) and the mutant proofs had proved M010 and were still on M013 after 15 minutes, whose miter, after the GF multiply moved into the package, is slow under yices; it now runs on bitwuzla, which proves it in 11 s (prove.py M013) | .ci/run |
+| Line and branch coverage of rtl/ | 99.5% of line points (1,503 of 1,511) and 99.2% of branch points (2,245 of 2,264) after the listed exclusions; 154 of 155 cover points hit, the full VN order queue listed as a known miss | make coverage |
+| CI steps, clean clone, 8 cores shared with make synth of both tops and three layouts for most of the run | lint 68 s, elab 391 s (both builds side by side), test 2,962 s (231 passed, 4 known, 2 failed: model_selftest and model_vs_galois ran past their 120 s and 300 s limits under the extra load and pass alone on the same tree in 27 s and 140 s), coverage 6 s, mutant table 0 s, then side by side formal 399 s (22 checks, two at a time), mutants 383 s (24 rows killed, 6 equivalent rows not simulated) and mutant proofs 417 s (6 proved); 3,852 s in all | .ci/run |
 
 The decoder core and the tops decode the test code at the same rate. In every
 throughput run a frame takes about 6,580 cycles from its first to its last edge at the
@@ -477,7 +477,7 @@ with their failure messages and do not fail `make test`.
 
 | Item | Reason |
 | --- | --- |
-| The second job stages behind the first | One former stages one frame at a time, and the block takes the second job's whole input ahead of the former (the burst buffer in Inline, the LLR read buffer in Offload). The second job's staging (573 cycles for the test code) therefore runs after the first frame has taken its slot, while slot 1 is empty and the first frame issues alone. The code-change tests count these cycles: 395 in code_switch_behind_gf256_inline, 420 in code_switch_behind_gf256_offload, 521 in code_switch_random_offload, 382 in code_switch_random_inline and 2,306 in code_switch_fragment_inline (limit 64). The decoder core, fed at the former's rate, counts 29 for the same change (dec_core_code_switch_long). Staging both frames side by side, or reading the input later, would only start the count later, and the array would take its edges no sooner (Design Review R29); a trial that read the last LLRs of each Offload input late passed the count (26) while the first frame's first edge came 203 cycles later. A second former with its own input stream was not designed. This is the second attempt at the target, and the five tests are known failures. |
+| The second job stages behind the first | One former stages one frame at a time, and the block takes the second job's whole input ahead of the former (the burst buffer in Inline, the LLR read buffer in Offload). The second job's staging (573 cycles for the test code) therefore runs after the first frame has taken its slot, while slot 1 is empty and the first frame issues alone. The code-change tests count these cycles: 395 in code_switch_behind_gf256_inline, 412 in code_switch_behind_gf256_offload, 526 in code_switch_random_offload, 382 in code_switch_random_inline and 2,306 in code_switch_fragment_inline (limit 64). The decoder core, fed at the former's rate, counts 29 for the same change (dec_core_code_switch_long). Staging both frames side by side, or reading the input later, would only start the count later, and the array would take its edges no sooner (Design Review R29); a trial that read the last LLRs of each Offload input late passed the count (26) while the first frame's first edge came 203 cycles later. A second former with its own input stream was not designed. This is the second attempt at the target, and the five tests are known failures. |
 | A next frame whose channel pages do not fit beside a pair that fits | When two decoding frames leave fewer free pages than the next frame's channel group, the next frame stages only after one of them ends, although it fits beside the other (Design Review R25). code_switch_random_inline shows it behind two 16-page frames: 474 idle cycles for a 3-page frame. |
 | The next job waits for a frame identifier | Eight frames behind a slow GF(256) frame use every identifier, so the ninth job is accepted only when the first output leaves, while the GF(256) frame issues alone (Design Review R20). In dec_core_eight_frames the ninth job is accepted at cycle 48,896 and the slow frame issues alone from cycle 13,561 to 49,539. The decoder core testbench sends a job's LLRs only after the core accepts the job, so its count of idle cycles with a slot empty does not show this wait. No top-level test runs this case. |
 | A frame in a slot before it is mapped counts as holding the slot | A staged frame takes a free or sealed slot before its C2V pages are mapped, so the code-change count stops at slot entry even though its first layer waits for pages. For pairs of at most 32 pages the wait is the 13 cycles of the allocator; above 32 pages it lasts until the other frame ends (dec_core_large_pair_wait: a 12-page frame waits in its slot beside the 27-page frame while the array idles 36,429 cycles, 78 of them counted). |
@@ -493,7 +493,7 @@ with their failure messages and do not fail `make test`.
 | HARQ streams on one process are serialized | In Offload a HARQ stream starts while the write response of the one before it is owed, unless both name one HARQ process; a job on a held process stops the job queue until the release. Output writes and up to four completion records are in flight at once. The decoder core sets the pace, so the test-code figures at the Offload top are within a few cycles per codeword of the Inline top and the decoder core at 200 and 500 cycles of memory latency. |
 | Weight-4 columns lose about 0.7 dB against BP | Algorithm, Section 10: the max-log arithmetic has no correction of the listed costs, and the offset cannot recover it (a float min-sum decoder shows the same loss). |
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
-| Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,308.5 cycles per codeword at the Offload top gives 111.4 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
+| Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,319.2 cycles per codeword at the Offload top gives 111.1 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
 | Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 641.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
 | Soak of 10,000 frames on this release's RTL not run | 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release (make soak SOAK_FRAMES=1000, 2,576 s Offload and 2,773 s Inline on a heavily loaded machine). 10,000 frames take about 6.3 and 7.2 million cycles, estimated at 2.5 to 3 hours per build on a free core, so the default SOAK_TIMEOUT of 14,400 s is enough only on a lightly loaded machine. In the Inline run no commit under traffic had six or more pages. |
 | Short soak tests over their time aim | soak_inline (100 frames, 138,000 cycles) and soak_bad_offload (100 frames, 132,840 cycles) are estimated at about three minutes each on an idle machine, because loading the multi-page profiles before the traffic takes most of their cycles. |
@@ -508,6 +508,7 @@ with their failure messages and do not fail `make test`.
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
 | Formal bounds at small settings | The progress bounds count only cycles in which the environment offers what the unit waits on, so they bound a unit's own delay, not how long its neighbours stall. The Inline issue bound (11 counted cycles) is a bounded proof to depth 22 at JOB_DEPTH = 2 with bursts and rate-recovery outputs of at most two beats, because k-induction does not close without lemmas on the sequencer state under aborts; its rate-recovery and burst-buffer rules are written from the ports, and its checker keeps the bound for windows with every port ready. The output packet bound is proved for up to four data beats and asserted in simulation at any length. The sorter saturation proof runs at GF(64) with n_m = 8. |
-| CI over its aims | The replay of the recorded test seconds over the measured build times gives about 39 minutes for the whole run on 8 free cores and 140 minutes on 2 (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. No clean-clone run has been made since the unit testbenches moved to -O1. make test is bound by CPU time: the four top models take about 900 s of CPU time each to build, and the top-level tests run at a few hundred cycles per second. About half of the simulator's CPU time goes to the check engines of the eight FB units, which are evaluated in every cycle, idle or not (perf on reg_reset_values_offload and e2e_testcode_offload). Not done yet: building the tops once with the RAM macro models and coverage (two top builds less, a test step of about 1,370 s on 8 cores and 5,490 s on 2 in the same replay), sharing the FB unit model between the builds, and shorter feature tests in make test. |
+| CI over its aims | The replay of the recorded test seconds over the measured build times gives about 39 minutes for the whole run on 8 free cores and 140 minutes on 2 (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. The clean-clone run of this release took 3,852 s on 8 cores that it shared with make synth and three layouts. make test is bound by CPU time: the four top models take about 900 s of CPU time each to build, and the top-level tests run at a few hundred cycles per second. About half of the simulator's CPU time goes to the check engines of the eight FB units, which are evaluated in every cycle, idle or not (perf on reg_reset_values_offload and e2e_testcode_offload). Not done yet: building the tops once with the RAM macro models and coverage (two top builds less, a test step of about 1,370 s on 8 cores and 5,490 s on 2 in the same replay), sharing the FB unit model between the builds, and shorter feature tests in make test. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
-| Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers, the environment of the two completion-queue proofs, the read and write round-robin picks of spb_dma, and the port list of spb_offload_seq with that of spb_offload_stream, which it passes through. |
+| Wall-clock limits of the model tests | model_selftest (120 s) and model_vs_galois (300 s) ran past their limits in the clean-clone run of this release, which shared the machine with make synth and three layouts; on the same tree they take 27 s and 140 s alone on a loaded machine, and 36 s and 64 s in dv/tests/test_seconds.txt. A machine with fewer cores may need longer limits. |
+| Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers, the environment of the two completion-queue proofs, the read and write round-robin picks of spb_dma, the port list of spb_offload_seq with that of spb_offload_stream, and the port list of spb_profile_mgr with that of spb_prof_ctl, which each passes through. |
