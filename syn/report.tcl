@@ -3,6 +3,7 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
+package require json
 
 set stage   $::env(SPB_STAGE)
 set summary [open $::env(SPB_SUMMARY) w]
@@ -12,57 +13,73 @@ proc put {key value} {
   puts $summary [format "%-22s %s" $key $value]
 }
 
-if {$stage eq "synth"} {
-  load_design 1_synth.odb 1_synth.sdc
-} elseif {$stage eq "final"} {
-  load_design 6_final.odb 6_final.sdc
-  read_spef $::env(RESULTS_DIR)/6_final.spef
-} else {
-  error "unknown stage $stage"
+proc read_metrics {path} {
+  if {![file exists $path]} {
+    error "flow metrics $path missing"
+  }
+  set channel [open $path]
+  set metrics [json::json2dict [read $channel]]
+  close $channel
+  return $metrics
 }
 
-set block [ord::get_db_block]
-set dbu   [$block getDbUnitsPerMicron]
+proc metric {metrics key {default ""}} {
+  if {[dict exists $metrics $key]} {
+    return [dict get $metrics $key]
+  }
+  if {$default eq ""} {
+    error "flow metric $key missing"
+  }
+  return $default
+}
 
 # -----------------------------------------------------------------------------
 # Size
 # -----------------------------------------------------------------------------
-# Fill, tap and decap cells are left out of the count and the area, and
-# supply pins out of the pin count.
-set cells       0
-set macros      0
-set cell_area   0.0
-set macro_area  0.0
-set macro_names {}
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
-  if {[$master isBlock]} {
-    incr macros
-    set macro_area [expr {$macro_area + $area}]
-    lappend macro_names [$master getName]
-  } elseif {![regexp {^(FILLER|DECAP|TAPCELL)} [$master getName]]} {
-    incr cells
-    set cell_area [expr {$cell_area + $area}]
+# The flow writes no size metrics before the floorplan, so after synthesis
+# they are written here by its own metric commands. The floorplan's port
+# count is taken after the layout, because the power grid adds supply pins.
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+  set path $::env(LOG_DIR)/1_spb_size.json
+  utl::open_metrics $path
+  report_design_area_metrics
+  utl::close_metrics $path
+  set size  [read_metrics $path]
+  set ports [metric $size design__io]
+} elseif {$stage eq "final"} {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set size [dict create]
+  dict for {key value} [read_metrics $::env(LOG_DIR)/6_report.json] {
+    dict set size [string map {finish__ ""} $key] $value
   }
+  set ports [metric [read_metrics $::env(LOG_DIR)/2_1_floorplan.json] floorplan__design__io]
+} else {
+  error "unknown stage $stage"
 }
 
-put design         [$block getName]
+# Tap cells are left out of the count and the area.
+set taps      [metric $size design__instance__count__class:tap_cell 0]
+set taps_area [metric $size design__instance__area__class:tap_cell 0]
+set macros    [metric $size design__instance__count__macros]
+
+put design         [[ord::get_db_block] getName]
 put stage          $stage
-put cells          $cells
-set pins 0
-foreach bterm [$block getBTerms] {
-  if {[$bterm getSigType] ni {POWER GROUND}} {
-    incr pins
-  }
-}
-put pins           $pins
-put cell_area_um2  [format %.1f $cell_area]
+put cells          [expr {[metric $size design__instance__count__stdcell] - $taps}]
+put pins           $ports
+put cell_area_um2  [format %.1f [expr {[metric $size design__instance__area__stdcell] - $taps_area}]]
 put macros         $macros
-put macro_area_um2 [format %.1f $macro_area]
+put macro_area_um2 [format %.1f [metric $size design__instance__area__macros]]
+
+set macro_cells [get_cells -quiet -filter "ref_name =~ fake*" *]
+set kinds {}
+foreach cell $macro_cells {
+  dict incr kinds [get_property $cell ref_name]
+}
 set macro_counts {}
-foreach name [lsort -unique $macro_names] {
-  lappend macro_counts "[llength [lsearch -all $macro_names $name]]x$name"
+foreach name [lsort [dict keys $kinds]] {
+  lappend macro_counts "[dict get $kinds $name]x$name"
 }
 put macro_kinds    [expr {$macros ? [join $macro_counts ,] : "none"}]
 
@@ -71,23 +88,16 @@ put macro_kinds    [expr {$macros ? [join $macro_counts ,] : "none"}]
 # -----------------------------------------------------------------------------
 # Before placement the reset nets are unbuffered, so synthesis is timed at data
 # pins only (register and macro inputs and outputs). The routed design is timed
-# at every endpoint.
-proc data_endpoints {} {
-  set macro_cells [get_cells -quiet -filter "ref_name =~ fake*"]
-  set macro_inputs {}
-  if {[llength $macro_cells]} {
-    set macro_inputs [get_pins -of_objects $macro_cells -filter "direction == input && name != clk"]
-  }
-  return [concat [all_registers -data_pins] [all_outputs] $macro_inputs]
-}
-
+# at every endpoint. The register to register figure shows the worst internal
+# loop, which port paths can hide.
 proc worst_path {min_max corner scope} {
-  global stage
+  global stage macro_cells
   set options [list -path_delay $min_max -corner $corner -sort_by_slack -group_path_count 1]
   if {$scope eq "registers"} {
     lappend options -from [all_registers -clock_pins] -to [all_registers -data_pins]
   } elseif {$stage eq "synth"} {
-    lappend options -to [data_endpoints]
+    set macro_inputs [get_pins -quiet -of_objects $macro_cells -filter "direction == input && name != clk"]
+    lappend options -to [concat [all_registers -data_pins] [all_outputs] $macro_inputs]
   }
   set ends [find_timing_paths {*}$options]
   if {![llength $ends]} {
@@ -96,21 +106,6 @@ proc worst_path {min_max corner scope} {
   return [lindex $ends 0]
 }
 
-proc path_cells {path_end} {
-  set steps {}
-  foreach point [get_property $path_end points] {
-    set pin [get_property $point pin]
-    if {![$pin is_top_level_port] && [get_property $pin direction] eq "output"} {
-      set inst [get_cells -of_objects $pin]
-      set net  [get_full_name [get_nets -of_objects $pin]]
-      lappend steps "[get_property $inst ref_name] [get_full_name $pin] -> $net"
-    }
-  }
-  return $steps
-}
-
-# The register to register figure shows the worst internal loop, which port
-# paths can hide.
 set checks {setup WC max all setup_reg WC max registers}
 if {$stage eq "final"} {
   lappend checks setup BC max all hold WC min all hold BC min all
@@ -124,50 +119,29 @@ foreach {check corner min_max scope} $checks {
   put ${key}_slack_ps [format %.1f $slack]
   put ${key}_start    [get_full_name [get_property $path_end startpoint]]
   put ${key}_end      [get_full_name [get_property $path_end endpoint]]
-  set steps [path_cells $path_end]
-  put ${key}_depth    [llength $steps]
-  foreach step $steps {
-    put "  " $step
-  }
   if {$slack < 0} {
     incr negative
   }
 }
 
+# After the layout the flow's own worst slacks over both corners count too.
+if {$stage eq "final"} {
+  foreach check {setup hold} {
+    if {[metric $size timing__${check}__ws] < 0} {
+      incr negative
+    }
+  }
+}
 put timing_ok [expr {$negative == 0 ? "yes" : "no"}]
 
 # -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------
+# design_is_routed gives no count, so any unrouted net is reported as one
+# and listed in the log.
 if {$stage eq "final"} {
-  set unrouted 0
-  foreach net [$block getNets] {
-    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
-      continue
-    }
-    set terms [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-    if {$terms > 1 && [$net getWire] eq "NULL"} {
-      incr unrouted
-    }
-  }
-  put unrouted_nets $unrouted
-
-  # The router's last violation count stands, and a marker file with anything
-  # in it counts as a violation too.
-  set route_log $::env(LOG_DIR)/5_2_route.log
-  set drc_file  $::env(REPORTS_DIR)/5_route_drc.rpt
-  if {![file exists $route_log] || ![file exists $drc_file]} {
-    error "router log or DRC report missing"
-  }
-  set counts [regexp -all -inline {Number of violations = (\d+)} [read [open $route_log]]]
-  if {![llength $counts]} {
-    error "no violation count in $route_log"
-  }
-  set violations [lindex $counts end]
-  if {$violations == 0 && [file size $drc_file] > 0} {
-    set violations 1
-  }
-  put route_drc $violations
+  put unrouted_nets [expr {[design_is_routed -verbose] ? 0 : 1}]
+  put route_drc     [metric [read_metrics $::env(LOG_DIR)/5_2_route.json] detailedroute__route__drc_errors]
 }
 
 close $summary
