@@ -5,7 +5,6 @@
 
 import argparse
 import concurrent.futures
-import gzip
 import hashlib
 import json
 import os
@@ -32,14 +31,11 @@ SYN_JOBS = int(os.environ.get("SPB_SYN_JOBS", "2"))
 STA_MEMORY_GB = float(os.environ.get("SPB_STA_MEMORY_GB", "8"))
 
 PARAM_DECL = re.compile(r"\bparameter\s+(?:[\w:]+\s+)*?(\w+)\s*=")
-MODULE_DEF = re.compile(r"^module\s+(\\\S+|[\w$]+)\s*\((.*?)^endmodule", re.M | re.S)
-INSTANCE = re.compile(
-    r"^(\s+)(\\\S+|[A-Za-z_][\w$]*)\s+(#\((?:[^()]|\([^()]*\))*\)\s*)?(\\\S+ |[A-Za-z_][\w$]*)\s*\(",
-    re.M,
-)
-PARAM_VALUE = re.compile(r"\.(\w+)\(([^()]*)\)")
-VERILOG_INT = re.compile(r"(\d+)'s?([bodh])([0-9a-fA-F_]+)$")
-KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "always", "initial"}
+STAT_CELLS = re.compile(r"^\s+\d+\s+\S+\s+cells\n((?:\s+\d+\s+\S+\s+\S+\n)+)", re.M)
+STAT_TYPE = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)$", re.M)
+STAT_AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$", re.M)
+STAT_UNKNOWN = re.compile(r"Area for cell type \\(\S+) is unknown")
+INSTANCE_PARAMS = re.compile(r"^(\s+\S+) #\(\n(?:\s+\..*\n)+\s+\) ", re.M)
 
 
 class FlowError(Exception):
@@ -53,22 +49,6 @@ def log(message):
 # -----------------------------------------------------------------------------
 # Flow settings
 # -----------------------------------------------------------------------------
-def flow_make(work_home, design, files, extra, target, log_file):
-    command = [
-        "make", "-f", str(FLOW_HOME / "Makefile"),
-        f"DESIGN_CONFIG={CONFIG}",
-        f"DESIGN_NAME={design}",
-        f"SPB_FILES={' '.join(str(f) for f in files)}",
-        f"WORK_HOME={work_home}",
-        f"NUM_CORES={CORES}",
-        *extra,
-        target,
-    ]
-    with open(log_file, "a") as out:
-        return subprocess.run(command, cwd=work_home, stdout=out, stderr=subprocess.STDOUT,
-                              timeout=TIMEOUT).returncode
-
-
 def flow_settings():
     probe_home = WORK / "settings"
     probe_home.mkdir(parents=True, exist_ok=True)
@@ -89,20 +69,18 @@ def flow_settings():
     return settings
 
 
-def liberty_areas(libraries):
-    areas = {}
-    for library in libraries:
-        opener = gzip.open if library.endswith(".gz") else open
-        with opener(library, "rt") as handle:
-            text = handle.read()
-        cells = list(re.finditer(r"\bcell\s*\(\s*\"?([\w$]+)\"?\s*\)", text))
-        for index, cell in enumerate(cells):
-            end = cells[index + 1].start() if index + 1 < len(cells) else len(text)
-            area = re.search(r"\barea\s*:\s*([-\d.eE+]+)", text[cell.end():end])
-            if not area:
-                raise FlowError(f"{library}: cell {cell.group(1)} has no area")
-            areas[cell.group(1)] = float(area.group(1))
-    return areas
+def macro_areas(settings):
+    # OpenSTA holds Liberty values in single precision, so the areas are
+    # printed to seven digits, as the libraries give them.
+    folder = WORK / "settings"
+    script = folder / "macro_areas.tcl"
+    script.write_text("foreach library $::env(SPB_LIBS) { read_liberty $library }\n"
+                      "foreach cell [get_lib_cells */*] {\n"
+                      "  puts \"macro [get_name $cell] [format %.7g [get_property $cell area]]\"\n"
+                      "}\n")
+    run_sta("macros", script, {"SPB_LIBS": " ".join(settings["ADDITIONAL_LIBS"])}, folder)
+    text = (folder / "macro_areas.log").read_text()
+    return {name: float(area) for name, area in re.findall(r"^macro (\S+) (\S+)$", text, re.M)}
 
 
 # -----------------------------------------------------------------------------
@@ -151,6 +129,7 @@ class Node:
         self.files = []
         self.work = WORK / "blocks" / self.key
         self.netlist = self.work / "results/asap7" / module / "base/1_2_yosys.v"
+        self.stat = self.work / "reports/asap7" / module / "base/synth_stat.txt"
         self.seconds = None
         self.reused = False
 
@@ -271,10 +250,14 @@ def synthesize(node, nodes):
 
     before = node.netlist.stat().st_mtime if node.netlist.is_file() else None
     log_file = node.work / "synth.log"
-    log_file.write_text("")
+    command = ["make", "-f", str(FLOW_HOME / "Makefile"), f"DESIGN_CONFIG={CONFIG}",
+               f"DESIGN_NAME={node.module}", f"SPB_FILES={' '.join(str(f) for f in node.files)}",
+               f"WORK_HOME={node.work}", f"NUM_CORES={CORES}", *extra, str(node.netlist)]
     start = time.time()
     try:
-        code = flow_make(node.work, node.module, node.files, extra, str(node.netlist), log_file)
+        with open(log_file, "w") as out:
+            code = subprocess.run(command, cwd=node.work, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=TIMEOUT).returncode
     except subprocess.TimeoutExpired:
         raise FlowError(f"{node.key}: synthesis ran past {TIMEOUT} s (see {log_file})")
     if code or not node.netlist.is_file():
@@ -284,83 +267,29 @@ def synthesize(node, nodes):
     log(f"{node.key}: {'reused' if node.reused else 'synthesized'} in {node.seconds:.0f} s")
 
 
-def peak_memory(node):
-    peak = 0
-    logs = node.work / "logs/asap7" / node.module / "base"
-    for name in ("1_1_yosys_canonicalize.log", "1_2_yosys.log"):
-        path = logs / name
-        if path.is_file():
-            for value in re.findall(r"Peak memory: (\d+)KB", path.read_text(errors="replace")):
-                peak = max(peak, int(value))
-    return peak // 1024
+def block_size(node, nodes, areas):
+    """Cells, macros and black boxes of one netlist, from the flow's statistics."""
+    text = node.stat.read_text() if node.stat.is_file() else ""
+    cells, chip = STAT_CELLS.search(text), STAT_AREA.findall(text)
+    if not cells or len(chip) != 1 or chip[0][0] != node.module:
+        raise FlowError(f"{node.key}: {node.stat} does not hold exactly the module {node.module}")
+    counts = {name: int(count) for count, name in STAT_TYPE.findall(cells.group(1))}
 
-
-# -----------------------------------------------------------------------------
-# Netlists
-# -----------------------------------------------------------------------------
-def verilog_int(text):
-    text = text.strip()
-    match = VERILOG_INT.match(text)
-    if match:
-        base = {"b": 2, "o": 8, "d": 10, "h": 16}[match.group(2)]
-        return int(match.group(3).replace("_", ""), base)
-    return int(text)
-
-
-def read_netlist(node, nodes, areas, macros):
-    """Strip the parameters of black-box instances after checking them, and count cells."""
-    text = node.netlist.read_text()
-    child_of = {nodes[key].module: nodes[key] for key in node.children}
-    defined = {match.group(1) for match in MODULE_DEF.finditer(text)}
-    if node.module not in defined:
-        raise FlowError(f"{node.key}: module {node.module} missing from {node.netlist}")
-    counts = {}
-
-    def strip(match):
-        cell_type, params = match.group(2), match.group(3)
-        if cell_type in KEYWORDS:
-            return match.group(0)
-        if cell_type in child_of:
-            child = child_of[cell_type]
-            given = {}
-            for name, value in PARAM_VALUE.findall(params or ""):
-                if name in overridable(cell_type):
-                    given[name] = verilog_int(value)
-            if given != child.params:
-                raise FlowError(f"{node.key}: {match.group(4).strip()} has parameters {given}, "
-                                f"but {cell_type} was synthesized with {child.params}")
-        elif params:
-            raise FlowError(f"{node.key}: unexpected parameters on {cell_type}")
-        counts.setdefault(cell_type, 0)
-        counts[cell_type] += 1
-        return f"{match.group(1)}{cell_type} {match.group(4)}("
-
-    stripped = INSTANCE.sub(strip, text)
-    for module, child in child_of.items():
+    # Only the blocks below may lack an area, and each must be there as often
+    # as the elaboration found it.
+    blocks = {nodes[key].module for key in node.children}
+    unknown = set(STAT_UNKNOWN.findall(text))
+    if unknown != blocks:
+        raise FlowError(f"{node.key}: cells without area {sorted(unknown)}, blocks {sorted(blocks)}")
+    for module in blocks:
         expected = sum(n for key, n in node.children.items() if nodes[key].module == module)
-        if counts.get(module, 0) != expected:
-            raise FlowError(f"{node.key}: {counts.get(module, 0)} instances of {module} in the "
-                            f"netlist, {expected} in the elaborated design")
-    cells = area = macro_count = macro_area = 0
-    macro_kinds = {}
-    for cell_type, count in counts.items():
-        if cell_type in child_of:
-            continue
-        if cell_type in macros:
-            macro_count += count
-            macro_area += count * areas[cell_type]
-            macro_kinds[cell_type] = macro_kinds.get(cell_type, 0) + count
-        elif cell_type in areas:
-            cells += count
-            area += count * areas[cell_type]
-        elif cell_type in defined:
-            raise FlowError(f"{node.key}: kept submodule {cell_type} is not counted")
-        else:
-            raise FlowError(f"{node.key}: cell {cell_type} is neither a library cell nor a block")
-    node.size = {"cells": cells, "area": area, "macros": macro_count, "macro_area": macro_area,
-                 "macro_kinds": macro_kinds}
-    node.defined = defined
-    return stripped
+        if counts.pop(module) != expected:
+            raise FlowError(f"{node.key}: the netlist and the elaboration differ in instances of {module}")
+
+    kinds = {name: counts.pop(name) for name in list(counts) if name in areas}
+    macro_area = sum(count * areas[name] for name, count in kinds.items())
+    node.size = {"cells": sum(counts.values()), "area": float(chip[0][1]) - macro_area,
+                 "macros": sum(kinds.values()), "macro_area": macro_area, "macro_kinds": kinds}
 
 
 # -----------------------------------------------------------------------------
@@ -404,33 +333,39 @@ def subtree(node, nodes, count=1, tree=None):
     return tree
 
 
-def write_netlists(keys, nodes, folder, stripped):
+def write_netlists(keys, nodes, folder):
+    """Copies of the block netlists without parameters on the block instances.
+
+    Each block is synthesized for the parameters it gets in its parent, and
+    OpenSTA reads no parameter list on an instance, so the lists are dropped.
+    """
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     owner = {}
     files = []
     for key in keys:
-        for module in nodes[key].defined:
-            if module in owner:
-                raise FlowError(f"module {module} is defined by both {owner[module]} and {key}")
-            owner[module] = key
+        module = nodes[key].module
+        if module in owner:
+            raise FlowError(f"module {module} is defined by both {owner[module]} and {key}")
+        owner[module] = key
+        text = INSTANCE_PARAMS.sub(r"\1 ", nodes[key].netlist.read_text())
+        if " #(" in text:
+            raise FlowError(f"{key}: a parameter list is left in {nodes[key].netlist}")
         path = folder / f"{key}.v"
-        path.write_text(stripped[key])
+        path.write_text(text)
         files.append(path)
     return files
 
 
-def build_model(node, nodes, settings, stripped):
+def build_model(node, nodes, settings):
     """Time a block's own paths and write its timing model."""
     folder = node.work / "model"
     model = folder / f"{node.key}.lib"
     keys = list(subtree(node, nodes))
     sources = [nodes[key].netlist for key in keys] + [SYN / "hier_model.tcl", SDC]
-    if model.is_file() and all(model.stat().st_mtime > p.stat().st_mtime for p in sources):
-        node.model_seconds, node.model_mb = None, None
-    else:
+    if not (model.is_file() and all(model.stat().st_mtime > p.stat().st_mtime for p in sources)):
         model.unlink(missing_ok=True)
-        files = write_netlists(keys, nodes, folder / "netlists", stripped)
+        files = write_netlists(keys, nodes, folder / "netlists")
         period = re.search(r"^set clk_period (\d+)", SDC.read_text(), re.M)
         if not period:
             raise FlowError("no clk_period in the constraint file")
@@ -438,20 +373,18 @@ def build_model(node, nodes, settings, stripped):
                "SPB_NETLISTS": " ".join(str(f) for f in files), "SPB_PERIOD": period.group(1),
                "SPB_LIBRARY": "model_" + node.key.replace("-", "_"), "SPB_MODEL": str(model),
                "SPB_TIMING": str(folder / "internal.txt")}
-        node.model_seconds, node.model_mb = run_sta(node.key, SYN / "hier_model.tcl", env, folder)
+        seconds, _ = run_sta(node.key, SYN / "hier_model.tcl", env, folder)
         if not model.is_file():
             raise FlowError(f"{node.key}: no timing model written")
-        log(f"{node.key}: timing model in {node.model_seconds:.0f} s")
+        log(f"{node.key}: timing model in {seconds:.0f} s")
     internal = dict(line.split(" ", 1) for line in
                     (folder / "internal.txt").read_text().splitlines())
     node.internal = (float(internal["slack"]), internal["start"], internal["end"])
     return model
 
 
-def link(root, nodes, settings, areas, models):
-    macros = {Path(lib).stem for lib in settings["ADDITIONAL_LIBS"]}
+def link(root, nodes, settings, models):
     tree = subtree(root, nodes)
-    stripped = {key: read_netlist(nodes[key], nodes, areas, macros) for key in tree}
 
     # Netlists down to the first modelled block on each branch
     linked, model_nodes = [], []
@@ -467,12 +400,12 @@ def link(root, nodes, settings, areas, models):
 
     walk(root)
     model_nodes = list({node.key: node for node in model_nodes}.values())
-    model_libs = [build_model(node, nodes, settings, stripped) for node in model_nodes]
+    model_libs = [build_model(node, nodes, settings) for node in model_nodes]
 
     top_work = WORK / root.module
     top_work.mkdir(parents=True, exist_ok=True)
     # Every netlist of the top goes in its folder, for gate-level simulation too.
-    files = write_netlists(list(tree), nodes, top_work / "netlists", stripped)
+    files = write_netlists(list(tree), nodes, top_work / "netlists")
     files = [path for path in files if path.stem in linked]
     summary = top_work / "synth_summary.txt"
     timing = top_work / "timing.txt"
@@ -484,20 +417,18 @@ def link(root, nodes, settings, areas, models):
            "SPB_NETLISTS": " ".join(str(f) for f in files), "SPB_SDC": str(SDC),
            "SPB_TIMING": str(timing)}
     sta_seconds, sta_mb = run_sta(root.module, SYN / "hier_sta.tcl", env, top_work)
-    if not timing.is_file():
-        raise FlowError(f"{root.module}: no timing report")
-    link_ok = re.search(r"^link_timing_ok\s+(\w+)", timing.read_text(), re.M)
+    link_ok = re.search(r"^link_timing_ok\s+(\w+)", timing.read_text() if timing.is_file() else "", re.M)
     if not link_ok:
-        raise FlowError(f"{root.module}: timing report incomplete")
+        raise FlowError(f"{root.module}: timing report missing or incomplete")
 
     # Size per block, instances counted through the tree
     total = {"cells": 0, "area": 0.0, "macros": 0, "macro_area": 0.0}
     kinds = {}
     for key, count in tree.items():
-        node = nodes[key]
+        size = nodes[key].size
         for field in total:
-            total[field] += count * node.size[field]
-        for kind, number in node.size["macro_kinds"].items():
+            total[field] += count * size[field]
+        for kind, number in size["macro_kinds"].items():
             kinds[kind] = kinds.get(kind, 0) + count * number
 
     modelled = set()
@@ -515,14 +446,13 @@ def link(root, nodes, settings, areas, models):
         put("macros", total["macros"])
         put("macro_area_um2", f"{total['macro_area']:.1f}")
         put("macro_kinds", ",".join(f"{n}x{k}" for k, n in sorted(kinds.items())) or "none")
-        out.write("\n# part key instances cells area_um2 macros macro_area_um2 synth_s peak_mb\n")
+        out.write("\n# part key instances cells area_um2 macros macro_area_um2 synth_s\n")
         for key, count in sorted(tree.items(), key=lambda item: -item[1] * nodes[item[0]].size["cells"]):
             node = nodes[key]
             part = "glue" if node is root else ("model" if key in modelled else "block")
             seconds = "reused" if node.reused else f"{node.seconds:.0f}"
             put(part, f"{key} {count} {node.size['cells']} {node.size['area']:.1f} "
-                      f"{node.size['macros']} {node.size['macro_area']:.1f} "
-                      f"{seconds} {peak_memory(node)}")
+                      f"{node.size['macros']} {node.size['macro_area']:.1f} {seconds}")
         out.write("\n# modelled blocks: worst path inside (slack_ps start end)\n")
         for node in model_nodes:
             put("internal", f"{node.key} {node.internal[0]:.1f} {node.internal[1]} {node.internal[2]}")
@@ -586,9 +516,11 @@ def main():
             if failures:
                 raise failures[0]
 
-        areas = liberty_areas(settings["LIB_FILES"])
+        areas = macro_areas(settings)
+        for node in nodes.values():
+            block_size(node, nodes, areas)
         for top in args.tops:
-            link(roots[top], nodes, settings, areas, models)
+            link(roots[top], nodes, settings, models)
         log(f"done in {time.time() - start:.0f} s")
     except FlowError as error:
         print(f"synth: {error}", file=sys.stderr)
