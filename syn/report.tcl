@@ -45,32 +45,34 @@ if {$stage eq "synth"} {
   utl::open_metrics $path
   report_design_area_metrics
   utl::close_metrics $path
-  set size  [read_metrics $path]
-  set ports [metric $size design__io]
+  set flow_metrics [read_metrics $path]
+  set ports [metric $flow_metrics design__io]
 } elseif {$stage eq "final"} {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
-  set size [dict create]
+  set flow_metrics [dict create]
   dict for {key value} [read_metrics $::env(LOG_DIR)/6_report.json] {
-    dict set size [string map {finish__ ""} $key] $value
+    dict set flow_metrics [string map {finish__ ""} $key] $value
   }
   set ports [metric [read_metrics $::env(LOG_DIR)/2_1_floorplan.json] floorplan__design__io]
 } else {
   error "unknown stage $stage"
 }
 
-# Tap cells are left out of the count and the area.
-set taps      [metric $size design__instance__count__class:tap_cell 0]
-set taps_area [metric $size design__instance__area__class:tap_cell 0]
-set macros    [metric $size design__instance__count__macros]
+# Tap cells are left out of the count and the area. The flow writes its
+# metrics to six significant digits, so an area past 100,000 um2 loses its
+# decimal.
+set taps      [metric $flow_metrics design__instance__count__class:tap_cell 0]
+set taps_area [metric $flow_metrics design__instance__area__class:tap_cell 0]
+set macros    [metric $flow_metrics design__instance__count__macros]
 
 put design         [[ord::get_db_block] getName]
 put stage          $stage
-put cells          [expr {[metric $size design__instance__count__stdcell] - $taps}]
+put cells          [expr {[metric $flow_metrics design__instance__count__stdcell] - $taps}]
 put pins           $ports
-put cell_area_um2  [format %.1f [expr {[metric $size design__instance__area__stdcell] - $taps_area}]]
+put cell_area_um2  [format %.1f [expr {[metric $flow_metrics design__instance__area__stdcell] - $taps_area}]]
 put macros         $macros
-put macro_area_um2 [format %.1f [metric $size design__instance__area__macros]]
+put macro_area_um2 [format %.1f [metric $flow_metrics design__instance__area__macros]]
 
 set macro_cells [get_cells -quiet -filter "ref_name =~ fake*" *]
 set kinds {}
@@ -127,7 +129,7 @@ foreach {check corner min_max scope} $checks {
 # After the layout the flow's own worst slacks over both corners count too.
 if {$stage eq "final"} {
   foreach check {setup hold} {
-    if {[metric $size timing__${check}__ws] < 0} {
+    if {[metric $flow_metrics timing__${check}__ws] < 0} {
       incr negative
     }
   }
