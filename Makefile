@@ -185,8 +185,10 @@ accuracy:
 # lays out every unit of syn/units.txt, PNR_JOBS (3) at a time within
 # PNR_MEMORY_GB (24). Synthesis stops after SYN_TIMEOUT (2,400 s) and a layout
 # after PNR_TIMEOUT (10,800 s). SYN_REDUCED=1 synthesizes a reduced unit at the
-# parameters of its line. The OpenROAD flow writes into a build folder outside
-# the repository (SYN_WORK, /tmp/spb_syn by default).
+# parameters of its line. PNR_REUSE=1 keeps the finished layout of a unit whose
+# netlist, syn/config.mk and syn/constraint.sdc are those it was laid out from,
+# so make pnr can resume the list. The OpenROAD flow writes into a build folder
+# outside the repository (SYN_WORK, /tmp/spb_syn by default).
 UNIT ?=
 
 synth pnr:

@@ -270,6 +270,13 @@ summarize() {
   cat "$summary"
 }
 
+# Digest of a netlist, without its source line attributes that move with any
+# edit, and of the configuration and constraint
+layout_inputs() {
+  { grep -v '^ *(\* src = .* \*)$' "$1"; cat "$root/syn/config.mk" "$root/syn/constraint.sdc"; } \
+    | sha256sum | cut -d' ' -f1
+}
+
 value() {
   awk -v key="$2" '$1 == key { print $2 }' "$work_root/$1/$3_summary.txt"
 }
@@ -290,14 +297,25 @@ for top in "${tops[@]}"; do
     if ((cells > layout_cells_max)); then
       fail "$top: $cells cells is past $layout_cells_max, so lay it out at a reduced size or through its sub-units (syn/units.txt)"
     fi
-    # The floorplan takes the pin count and the cell and macro area, so that
-    # a pin-bound unit gets its die from syn/config.mk.
-    area=$(awk '$1 == "cell_area_um2" || $1 == "macro_area_um2" { sum += $2 } END { print sum }' \
-      "$work_root/$top/synth_summary.txt")
-    flow "$top" "$layout_limit" finish \
-      SPB_PINS="$(value "$top" pins synth)" \
-      SPB_AREA="$area" \
-      || fail "$top: layout failed or ran past $layout_limit s (see $log)"
+    # A layout is reused under PNR_REUSE=1 when its netlist, configuration and
+    # constraint are those of the finished layout in the build folder.
+    results=$work_root/$top/results/asap7/$top/$variant
+    inputs=$(layout_inputs "$results/1_2_yosys.v")
+    if [[ ${PNR_REUSE:-0} == 1 && -f $results/6_final.odb \
+      && $(cat "$work_root/$top/layout_inputs.txt" 2>/dev/null) == "$inputs" ]]; then
+      echo "$step $top: netlist, configuration and constraint unchanged, layout reused"
+    else
+      rm -f "$work_root/$top/layout_inputs.txt"
+      # The floorplan takes the pin count and the cell and macro area, so that
+      # a pin-bound unit gets its die from syn/config.mk.
+      area=$(awk '$1 == "cell_area_um2" || $1 == "macro_area_um2" { sum += $2 } END { print sum }' \
+        "$work_root/$top/synth_summary.txt")
+      flow "$top" "$layout_limit" finish \
+        SPB_PINS="$(value "$top" pins synth)" \
+        SPB_AREA="$area" \
+        || fail "$top: layout failed or ran past $layout_limit s (see $log)"
+      echo "$inputs" >"$work_root/$top/layout_inputs.txt"
+    fi
     summarize "$top" final
     [[ $(value "$top" unrouted_nets final) == 0 ]] || { echo "$step $top: unrouted nets"; status=1; }
     [[ $(value "$top" route_drc final) == 0 ]] || { echo "$step $top: router DRC violations"; status=1; }
