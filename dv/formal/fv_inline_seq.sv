@@ -393,35 +393,19 @@ module fv_inline_seq
   // Progress within a bound
   // ---------------------------------------------------------------------------
   // A cycle counts when every port the sequencer waits on moves: each valid
-  // it drives is taken, the burst buffer offers a beat while one of an
-  // accepted burst is unread, rate recovery offers its owed beat or end, a
-  // rate recovery job waits only on the job before it, and no HARQ stream is
-  // busy. The tracked job is issued within BOUND counted cycles of its
-  // acceptance.
-  localparam int BUF_W = $clog2(JOB_DEPTH * BURST_BEATS + 1) + 1;
-
-  logic [BUF_W-1:0] buf_owed_q;
-  logic [BUF_W-1:0] burst_beats;
-  logic             offered;
-  logic [5:0]       waited_q;
-
-  assign burst_beats = !fe_job_has_data ? '0
-                     : BUF_W'((fe_job_llrs + LLR_CNT_W'(LLRS_PER_BEAT - 1)) >> $clog2(LLRS_PER_BEAT));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_owed_q <= '0;
-    end else begin
-      buf_owed_q <= buf_owed_q + (acc_push ? burst_beats : '0) - BUF_W'(buf_valid && buf_ready && buf_owed_q != '0);
-    end
-  end
+  // it drives is taken, the burst buffer offers a beat while the sequencer
+  // reads a burst, rate recovery offers its owed beat or end, a rate recovery
+  // job waits only on the job before it, and no HARQ stream is busy. The
+  // tracked job is issued within BOUND counted cycles of its acceptance.
+  logic       offered;
+  logic [5:0] waited_q;
 
   assign offered = (!core_job_valid || core_job_ready)
                 && (!core_llr_valid || core_llr_ready)
                 && (!sj_valid || sj_ready) && !sj_busy
                 && (!rr_job_valid || rr_job_ready || rr_active_q)
                 && (!rr_tx_valid || rr_tx_ready)
-                && (buf_owed_q == '0 || buf_valid)
+                && (!u_dut.tx_active_q || buf_valid)
                 && (!rr_llr_owed || rr_llr_valid)
                 && (!rr_done_owed || rr_done_valid);
 
@@ -440,6 +424,188 @@ module fv_inline_seq
   // The tracked job waits BOUND - 1 counted cycles
   c_wait_peak: cover property (@(posedge clk)
     rst_n && tracked_q && !issued_q && int'(waited_q) == BOUND - 1);
+
+  // ---------------------------------------------------------------------------
+  // Lemmas for the bound
+  // ---------------------------------------------------------------------------
+  // Queue entries with a burst name 1 to BURST_BEATS beats of LLRs, and an
+  // entry without one has failed.
+  localparam int LLR_MAX = BURST_BEATS * LLRS_PER_BEAT;
+
+  logic [JOB_DEPTH-1:0]                slot_has_data;
+  logic [JOB_DEPTH-1:0]                slot_fail;
+  logic [JOB_DEPTH-1:0][LLR_CNT_W-1:0] slot_llrs;
+  logic [QW-1:0]                       slot_offset;
+  logic                                entries_sized;
+
+  for (genvar slot = 0; slot < JOB_DEPTH; slot++) begin : g_slot
+    assign slot_has_data[slot] = u_dut.queue_q[slot].has_data;
+    assign slot_fail[slot]     = u_dut.queue_q[slot].fail;
+    assign slot_llrs[slot]     = u_dut.queue_q[slot].llrs;
+  end
+
+  always_comb begin
+    entries_sized = 1'b1;
+    slot_offset   = '0;
+    for (int slot = 0; slot < JOB_DEPTH; slot++) begin
+      slot_offset = QW'(unsigned'(slot)) - u_dut.q_rd_q;
+      if (count_t'(slot_offset) < in_queue_q) begin
+        if (slot_has_data[slot]) begin
+          entries_sized = entries_sized && slot_llrs[slot] != '0 && int'(slot_llrs[slot]) <= LLR_MAX;
+        end else begin
+          entries_sized = entries_sized && slot_fail[slot];
+        end
+      end
+    end
+  end
+
+  fv_entries_sized: assert property (@(posedge clk) !rst_n || entries_sized);
+
+  // Head states agree with the head entry, the burst readout and rate
+  // recovery.
+  logic head_agrees;
+  logic readout_agrees;
+  logic rr_agrees;
+
+  always_comb begin
+    head_agrees = int'(u_dut.state_q) <= int'(H_LONE);
+    case (u_dut.state_q)
+      3'd1, 3'd2: head_agrees = head_agrees && u_dut.head.has_data;
+      H_ISSUE:    head_agrees = head_agrees && u_dut.head.has_data && (!u_dut.rr_sent_q || u_dut.job_sent_q);
+      H_DRAIN:    head_agrees = head_agrees && u_dut.head.fail && u_dut.head.has_data;
+      H_FAILED:   head_agrees = head_agrees && u_dut.head.fail;
+      H_LONE:     head_agrees = head_agrees && u_dut.head.fail && u_dut.head.job.copy_ok;
+      default:    ;
+    endcase
+
+    readout_agrees = (!u_dut.tx_active_q
+                      || (u_dut.tx_count_q <= u_dut.tx_final_q && int'(u_dut.tx_final_q) < BURST_BEATS))
+                  && (u_dut.tx_active_q && u_dut.tx_drain_q) == (u_dut.state_q == H_DRAIN);
+
+    rr_agrees = (!rr_llr_done_q || rr_tx_done_q)
+             && int'(rr_beats_q) <= RR_BEATS
+             && (!rr_active_q || rr_llr_done_q || int'(rr_beats_q) < RR_BEATS);
+  end
+
+  fv_head_agrees: assert property (@(posedge clk) !rst_n || head_agrees);
+
+  fv_readout_agrees: assert property (@(posedge clk) !rst_n || readout_agrees);
+
+  fv_rr_agrees: assert property (@(posedge clk) !rst_n || rr_agrees);
+
+  // ---------------------------------------------------------------------------
+  // Counted cycles still to come
+  // ---------------------------------------------------------------------------
+  // left bounds the counted cycles before the tracked job is issued. It takes
+  // the longer of the paths still open: a good head can be marked while it
+  // waits in H_IDLE and then drains its burst instead.
+  int tx_left;
+  int rr_left;
+  int head_beats;
+  int track_beats;
+  int head_lone;
+  int track_lone;
+  int head_cost;
+  int tx_at_pop;
+  int track_cost;
+  int left;
+
+  logic   [LLR_CNT_W-1:0] track_llrs;
+  logic                   track_fail;
+  logic                   track_has_data;
+  logic                   track_copy_ok;
+
+  assign track_llrs     = u_dut.queue_q[track_at].llrs;
+  assign track_fail     = u_dut.queue_q[track_at].fail;
+  assign track_has_data = u_dut.queue_q[track_at].has_data;
+  assign track_copy_ok  = u_dut.queue_q[track_at].job.copy_ok;
+
+  function automatic int beats_of(logic [LLR_CNT_W-1:0] llrs);
+    return (int'(llrs) + LLRS_PER_BEAT - 1) / LLRS_PER_BEAT;
+  endfunction
+
+  function automatic int max_of(int first, int second);
+    return first > second ? first : second;
+  endfunction
+
+  // A good head ahead, steps counted cycles before its stream starts. The
+  // start clears the drop of the stream before it, so while that stream owes
+  // beats one more abort beat can hold it.
+  function automatic int issue_cost(int steps, int rr, logic owed);
+    return max_of(steps, rr + int'(owed)) + 1;
+  endfunction
+
+  // A tracked job at the head in H_IDLE, with tx beats still to read
+  function automatic int idle_cost(logic fail, logic has_data, int beats, int tx);
+    if (fail && !has_data) begin
+      return 1;
+    end else if (fail) begin
+      return tx + 1 + beats;
+    end
+    return max_of(3, tx + 1 + beats);
+  endfunction
+
+  always_comb begin
+    tx_left     = u_dut.tx_active_q ? int'(u_dut.tx_final_q) - int'(u_dut.tx_count_q) + 1 : 0;
+    rr_left     = !rr_active_q ? 0
+                : rr_llr_done_q ? 1
+                : RR_BEATS - int'(rr_beats_q) + 1
+                  + int'(!u_dut.llr_drop_q
+                         && (u_dut.llr_abort_pend_q || u_dut.stream_abort_q || u_dut.stream_active_q));
+    head_beats  = beats_of(u_dut.head.llrs);
+    track_beats = beats_of(track_llrs);
+    head_lone   = int'(u_dut.head.job.copy_ok);
+    track_lone  = int'(track_copy_ok);
+    head_cost   = 0;
+    tx_at_pop   = 0;
+    left        = 0;
+
+    if (place_q != '0) begin
+      // Counted cycles until the job ahead leaves the queue
+      case (u_dut.state_q)
+        H_IDLE: begin
+          if (u_dut.head.fail && !u_dut.head.has_data) begin
+            head_cost = 2 + head_lone;
+            tx_at_pop = max_of(0, tx_left - head_cost);
+          end else begin
+            head_cost = tx_left + 2 + head_beats + head_lone;
+            if (!u_dut.head.fail) begin
+              head_cost = max_of(head_cost, issue_cost(4, rr_left, rr_llr_owed));
+            end
+          end
+        end
+        3'd1: head_cost = issue_cost(3, rr_left, rr_llr_owed);
+        3'd2: head_cost = issue_cost(2, rr_left, rr_llr_owed);
+        H_ISSUE: begin
+          head_cost = u_dut.job_sent_q ? rr_left + 1 : issue_cost(1, rr_left, rr_llr_owed);
+          tx_at_pop = max_of(0, tx_left - head_cost);
+        end
+        H_DRAIN: head_cost = tx_left + 1 + head_lone;
+        H_FAILED: begin
+          head_cost = int'(head_lone != 0 && u_dut.stream_active_q) + 1 + head_lone;
+          tx_at_pop = max_of(0, tx_left - head_cost);
+        end
+        default: begin
+          head_cost = 1;
+          tx_at_pop = max_of(0, tx_left - 1);
+        end
+      endcase
+      left = head_cost + idle_cost(track_fail, track_has_data, track_beats, tx_at_pop);
+    end else begin
+      // The tracked job is the head
+      case (u_dut.state_q)
+        H_IDLE:   left = idle_cost(track_fail, track_has_data, track_beats, tx_left);
+        3'd1:     left = 2;
+        3'd2:     left = 1;
+        H_DRAIN:  left = tx_left;
+        H_FAILED: left = int'(track_lone != 0 && u_dut.stream_active_q);
+        default:  left = 0;
+      endcase
+    end
+  end
+
+  fv_wait_left: assert property (@(posedge clk)
+    !rst_n || !tracked_q || issued_q || int'(waited_q) + left < BOUND);
 `endif
 
   // ---------------------------------------------------------------------------

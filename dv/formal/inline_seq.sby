@@ -2,14 +2,14 @@
 # inline_seq.sby : Inline jobs to the core, exactly once, in order, in time
 # =============================================================================
 
-# progress is a bounded proof to depth 22 with every port free to stall, aborts
-# and failed jobs at any time, JOB_DEPTH = 2, bursts of at most two beats and
-# rate recovery returning at most two beats a job: a job is handed to the core
+# progress is a k-induction proof with every port free to stall, aborts and
+# failed jobs at any time, JOB_DEPTH = 2, bursts of at most two beats and rate
+# recovery returning at most two beats a job: a job is handed to the core
 # within BOUND = 11 counted cycles of its acceptance, counting the cycles in
-# which every port the sequencer waits on moves. prog_cover reaches a wait of
-# 10 counted cycles, so the bound is tight at that depth. k-induction does not
-# close without lemmas on the sequencer state under aborts, which the harness
-# does not have.
+# which every port the sequencer waits on moves. The harness bounds the
+# counted cycles still to come from the sequencer state, and that lemma closes
+# the induction. prog_cover reaches a wait of 10 counted cycles, so the bound
+# is tight.
 
 [tasks]
 prove
@@ -20,8 +20,8 @@ cover
 [options]
 prove: mode prove
 prove: depth 2
-progress: mode bmc
-progress: depth 22
+progress: mode prove
+progress: depth 2
 prog_cover: mode cover
 prog_cover: depth 20
 cover: mode cover
