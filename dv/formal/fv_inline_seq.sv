@@ -11,8 +11,7 @@ module fv_inline_seq
   parameter int JOB_DEPTH   = 2,
   parameter int ERASED_W    = 3,
   parameter int BURST_BEATS = 2,
-  parameter int RR_BEATS    = 2,
-  parameter int BOUND       = 11
+  parameter int RR_BEATS    = 2
 ) (
   input  logic                                clk,
   input  logic                                fe_job_valid,
@@ -52,6 +51,8 @@ module fv_inline_seq
 
   // Head states of the sequencer
   localparam logic [2:0] H_IDLE   = 3'd0;
+  localparam logic [2:0] H_PREP   = 3'd1;
+  localparam logic [2:0] H_LOCK   = 3'd2;
   localparam logic [2:0] H_ISSUE  = 3'd3;
   localparam logic [2:0] H_DRAIN  = 3'd4;
   localparam logic [2:0] H_FAILED = 3'd5;
@@ -322,21 +323,23 @@ module fv_inline_seq
   // ---------------------------------------------------------------------------
   // A job comes from the front end once its burst has ended, with 1 to
   // BURST_BEATS beats in the burst buffer unless it failed, and names at most
-  // as many LLRs as those beats hold. Rate recovery
-  // runs one job at a time. It returns 1 to RR_BEATS beats of combined LLRs,
-  // the last one no earlier than the last transmitted beat, and then ends the
-  // job with rr_done. Every other input is free, so aborts, failed jobs,
-  // length errors and stalls on every port come at any time.
-  logic       rr_job_fire;
-  logic       rr_tx_fire;
-  logic       rr_llr_fire;
-  logic       rr_done_fire;
-  logic       rr_active_q;
-  logic       rr_tx_done_q;
-  logic       rr_llr_done_q;
-  logic [1:0] rr_beats_q;
-  logic       rr_llr_owed;
-  logic       rr_done_owed;
+  // as many LLRs as those beats hold. Rate recovery runs one job at a time.
+  // It returns 1 to RR_BEATS beats of combined LLRs, the last one no earlier
+  // than the last transmitted beat, and then ends the job with rr_done. Every
+  // other input is free, so aborts, failed jobs, length errors and stalls on
+  // every port come at any time.
+  localparam int RR_W = $clog2(RR_BEATS + 1);
+
+  logic            rr_job_fire;
+  logic            rr_tx_fire;
+  logic            rr_llr_fire;
+  logic            rr_done_fire;
+  logic            rr_active_q;
+  logic            rr_tx_done_q;
+  logic            rr_llr_done_q;
+  logic [RR_W-1:0] rr_beats_q;
+  logic            rr_llr_owed;
+  logic            rr_done_owed;
 
   assign rr_job_fire  = rr_job_valid && rr_job_ready;
   assign rr_tx_fire   = rr_tx_valid && rr_tx_ready;
@@ -364,7 +367,7 @@ module fv_inline_seq
         rr_tx_done_q <= 1'b1;
       end
       if (rr_llr_fire) begin
-        rr_beats_q <= rr_beats_q + 2'd1;
+        rr_beats_q <= rr_beats_q + RR_W'(1);
         if (rr_llr_last) begin
           rr_llr_done_q <= 1'b1;
         end
@@ -387,7 +390,7 @@ module fv_inline_seq
   m_burst_stored: assume property (@(posedge clk) !fe_job_valid || fe_job_has_data == !fe_job_fail);
 
   m_short_burst: assume property (@(posedge clk)
-    !fe_job_valid || ((fe_job_fail || fe_job_llrs != '0) && fe_job_llrs <= LLR_CNT_W'(BURST_BEATS * LLRS_PER_BEAT)));
+    !fe_job_valid || ((fe_job_fail || fe_job_llrs != '0) && int'(fe_job_llrs) <= BURST_BEATS * LLRS_PER_BEAT));
 
   // ---------------------------------------------------------------------------
   // Progress within a bound
@@ -397,8 +400,21 @@ module fv_inline_seq
   // reads a burst, rate recovery offers its owed beat or end, a rate recovery
   // job waits only on the job before it, and no HARQ stream is busy. The
   // tracked job is issued within BOUND counted cycles of its acceptance.
-  logic       offered;
-  logic [5:0] waited_q;
+  //
+  // The beats of the burst buffer are not counted against accepted jobs,
+  // because a job locked while the burst before it is still read leaves the
+  // rest of that burst in the buffer, which a free sj_busy allows here.
+  //
+  // The longest wait is behind a job that is marked in H_IDLE and drains its
+  // burst after the one before it, or behind a good job that waits for the
+  // rate recovery job before it.
+  localparam int DRAIN_WAIT = 2 * BURST_BEATS + 3 + (BURST_BEATS > 2 ? BURST_BEATS + 1 : 3);
+  localparam int ISSUE_WAIT = (RR_BEATS > 1 ? RR_BEATS + 4 : 5) + (BURST_BEATS > 2 ? 2 * BURST_BEATS - 1 : 3);
+  localparam int BOUND      = (DRAIN_WAIT > ISSUE_WAIT ? DRAIN_WAIT : ISSUE_WAIT) + 1;
+  localparam int WAIT_W     = $clog2(BOUND) + 1;
+
+  logic              offered;
+  logic [WAIT_W-1:0] waited_q;
 
   assign offered = (!core_job_valid || core_job_ready)
                 && (!core_llr_valid || core_llr_ready)
@@ -415,7 +431,7 @@ module fv_inline_seq
     end else if (track_push) begin
       waited_q <= '0;
     end else if (tracked_q && !issued_q && offered && waited_q != '1) begin
-      waited_q <= waited_q + 6'd1;
+      waited_q <= waited_q + WAIT_W'(1);
     end
   end
 
@@ -470,7 +486,7 @@ module fv_inline_seq
   always_comb begin
     head_agrees = int'(u_dut.state_q) <= int'(H_LONE);
     case (u_dut.state_q)
-      3'd1, 3'd2: head_agrees = head_agrees && u_dut.head.has_data;
+      H_PREP, H_LOCK: head_agrees = head_agrees && u_dut.head.has_data;
       H_ISSUE:    head_agrees = head_agrees && u_dut.head.has_data && (!u_dut.rr_sent_q || u_dut.job_sent_q);
       H_DRAIN:    head_agrees = head_agrees && u_dut.head.fail && u_dut.head.has_data;
       H_FAILED:   head_agrees = head_agrees && u_dut.head.fail;
@@ -506,8 +522,6 @@ module fv_inline_seq
   int head_lone;
   int track_lone;
   int head_cost;
-  int tx_at_pop;
-  int track_cost;
   int left;
 
   logic   [LLR_CNT_W-1:0] track_llrs;
@@ -519,30 +533,43 @@ module fv_inline_seq
   assign track_fail     = u_dut.queue_q[track_at].fail;
   assign track_has_data = u_dut.queue_q[track_at].has_data;
   assign track_copy_ok  = u_dut.queue_q[track_at].job.copy_ok;
+  assign head_beats     = beats_of(u_dut.head.llrs);
+  assign track_beats    = beats_of(track_llrs);
 
   function automatic int beats_of(logic [LLR_CNT_W-1:0] llrs);
-    return (int'(llrs) + LLRS_PER_BEAT - 1) / LLRS_PER_BEAT;
+    return int'((LLR_CNT_W + 1)'(llrs) + (LLR_CNT_W + 1)'(LLRS_PER_BEAT - 1) >> $clog2(LLRS_PER_BEAT));
   endfunction
 
   function automatic int max_of(int first, int second);
     return first > second ? first : second;
   endfunction
 
-  // A good head ahead, steps counted cycles before its stream starts. The
-  // start clears the drop of the stream before it, so while that stream owes
-  // beats one more abort beat can hold it.
-  function automatic int issue_cost(int steps, int rr, logic owed);
-    return max_of(steps, rr + int'(owed)) + 1;
+  // A good head ahead in H_ISSUE before its core handshake, with tx beats of
+  // its burst to read and rr counted cycles left to the rate recovery job
+  // before it. The start of its stream clears the drop of that job, so while
+  // it owes beats one more abort beat can hold it.
+  function automatic int issue_cost(int rr, logic owed);
+    return max_of(1, rr + int'(owed)) + 1;
   endfunction
 
-  // A tracked job at the head in H_IDLE, with tx beats still to read
-  function automatic int idle_cost(logic fail, logic has_data, int beats, int tx);
-    if (fail && !has_data) begin
+  function automatic int issue_left(int rr, logic owed, int tx);
+    return issue_cost(rr, owed) + track_idle(max_of(0, tx - issue_cost(rr, owed)));
+  endfunction
+
+  // The same head steps counted cycles before it reaches H_ISSUE. It loads
+  // its burst as late as it can.
+  function automatic int lock_left(int steps, int rr, logic owed);
+    return steps + issue_left(max_of(0, rr - steps), owed && rr > steps, head_beats);
+  endfunction
+
+  // The tracked job at the head in H_IDLE, with tx beats still to read
+  function automatic int track_idle(int tx);
+    if (track_fail && !track_has_data) begin
       return 1;
-    end else if (fail) begin
-      return tx + 1 + beats;
+    end else if (track_fail) begin
+      return tx + 1 + track_beats;
     end
-    return max_of(3, tx + 1 + beats);
+    return max_of(3, tx + 1 + track_beats);
   endfunction
 
   always_comb begin
@@ -552,51 +579,48 @@ module fv_inline_seq
                 : RR_BEATS - int'(rr_beats_q) + 1
                   + int'(!u_dut.llr_drop_q
                          && (u_dut.llr_abort_pend_q || u_dut.stream_abort_q || u_dut.stream_active_q));
-    head_beats  = beats_of(u_dut.head.llrs);
-    track_beats = beats_of(track_llrs);
     head_lone   = int'(u_dut.head.job.copy_ok);
     track_lone  = int'(track_copy_ok);
     head_cost   = 0;
-    tx_at_pop   = 0;
     left        = 0;
 
     if (place_q != '0) begin
-      // Counted cycles until the job ahead leaves the queue
+      // Counted cycles until the job ahead leaves the queue, then those of
+      // the tracked job at the head
       case (u_dut.state_q)
         H_IDLE: begin
           if (u_dut.head.fail && !u_dut.head.has_data) begin
             head_cost = 2 + head_lone;
-            tx_at_pop = max_of(0, tx_left - head_cost);
+            left      = head_cost + track_idle(max_of(0, tx_left - head_cost));
           end else begin
-            head_cost = tx_left + 2 + head_beats + head_lone;
+            left = tx_left + 2 + head_beats + head_lone + track_idle(0);
             if (!u_dut.head.fail) begin
-              head_cost = max_of(head_cost, issue_cost(4, rr_left, rr_llr_owed));
+              left = max_of(left, lock_left(3, rr_left, rr_llr_owed));
             end
           end
         end
-        3'd1: head_cost = issue_cost(3, rr_left, rr_llr_owed);
-        3'd2: head_cost = issue_cost(2, rr_left, rr_llr_owed);
+        H_PREP: left = lock_left(2, rr_left, rr_llr_owed);
+        H_LOCK: left = lock_left(1, rr_left, rr_llr_owed);
         H_ISSUE: begin
-          head_cost = u_dut.job_sent_q ? rr_left + 1 : issue_cost(1, rr_left, rr_llr_owed);
-          tx_at_pop = max_of(0, tx_left - head_cost);
+          if (u_dut.job_sent_q) begin
+            left = rr_left + 1 + track_idle(max_of(0, tx_left - rr_left - 1));
+          end else begin
+            left = issue_left(rr_left, rr_llr_owed, tx_left);
+          end
         end
-        H_DRAIN: head_cost = tx_left + 1 + head_lone;
+        H_DRAIN: left = tx_left + 1 + head_lone + track_idle(0);
         H_FAILED: begin
           head_cost = int'(head_lone != 0 && u_dut.stream_active_q) + 1 + head_lone;
-          tx_at_pop = max_of(0, tx_left - head_cost);
+          left      = head_cost + track_idle(max_of(0, tx_left - head_cost));
         end
-        default: begin
-          head_cost = 1;
-          tx_at_pop = max_of(0, tx_left - 1);
-        end
+        default: left = 1 + track_idle(max_of(0, tx_left - 1));
       endcase
-      left = head_cost + idle_cost(track_fail, track_has_data, track_beats, tx_at_pop);
     end else begin
       // The tracked job is the head
       case (u_dut.state_q)
-        H_IDLE:   left = idle_cost(track_fail, track_has_data, track_beats, tx_left);
-        3'd1:     left = 2;
-        3'd2:     left = 1;
+        H_IDLE:   left = track_idle(tx_left);
+        H_PREP:   left = 2;
+        H_LOCK:   left = 1;
         H_DRAIN:  left = tx_left;
         H_FAILED: left = int'(track_lone != 0 && u_dut.stream_active_q);
         default:  left = 0;

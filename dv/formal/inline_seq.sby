@@ -3,13 +3,16 @@
 # =============================================================================
 
 # progress is a k-induction proof with every port free to stall, aborts and
-# failed jobs at any time, JOB_DEPTH = 2, bursts of at most two beats and rate
-# recovery returning at most two beats a job: a job is handed to the core
-# within BOUND = 11 counted cycles of its acceptance, counting the cycles in
-# which every port the sequencer waits on moves. The harness bounds the
-# counted cycles still to come from the sequencer state, and that lemma closes
-# the induction. prog_cover reaches a wait of 10 counted cycles, so the bound
-# is tight.
+# failed jobs at any time, JOB_DEPTH = 2 as in the Inline top, and bursts and
+# rate recovery outputs of at most 16 beats: a job is handed to the core
+# within BOUND = 53 counted cycles of its acceptance, counting the cycles in
+# which every port the sequencer waits on moves. A lemma bounds the counted
+# cycles still to come from the sequencer state, and closes the induction.
+# The proof takes about a minute at 16 beats and did not finish in 300 s at
+# 64, so bursts of full length are not proved.
+#
+# prog_cover runs at the harness defaults of two beats, where the bound is 11,
+# and reaches a wait of 10 counted cycles, so the bound is tight there.
 
 [tasks]
 prove
@@ -35,7 +38,7 @@ cover: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL --top fv_inline_seq spb_pkg.sv spb_inline_seq.sv fv_inline_seq.sv
-progress: read_slang -D FORMAL -D PROGRESS --top fv_inline_seq spb_pkg.sv spb_inline_seq.sv fv_inline_seq.sv
+progress: read_slang -G BURST_BEATS=16 -G RR_BEATS=16 -D FORMAL -D PROGRESS --top fv_inline_seq spb_pkg.sv spb_inline_seq.sv fv_inline_seq.sv
 prog_cover: read_slang -D FORMAL -D PROGRESS --top fv_inline_seq spb_pkg.sv spb_inline_seq.sv fv_inline_seq.sv
 cover: read_slang -D FORMAL --top fv_inline_seq spb_pkg.sv spb_inline_seq.sv fv_inline_seq.sv
 prep -top fv_inline_seq
