@@ -481,8 +481,7 @@ README, Measured Results.
      - partly
    * - make formal at small sizes
      - 22 checks pass at small sizes. The progress bounds leave stalls, aborts and
-       errors free (Section 7.1), and the Inline issue bound is a bounded proof to
-       depth 22
+       errors free and are complete k-induction proofs (Section 7.1)
      - passes
    * - 30 mutants
      - 24 caught, 6 proved equivalent, none waived
@@ -549,23 +548,38 @@ and the rules assumed are listed below.
        offered while a beat of them is owed
      - A result with data has 1 to 4 beats of information bits, one per 64 bits, with
        out_last on the last, offered only for the open result
-   * - inline_seq progress (bounded, depth 22)
-     - A job reaches the core within 11 counted cycles of its acceptance. prog_cover
-       reaches 10
+   * - inline_seq progress (k-induction, depth 2)
+     - A job reaches the core within 53 counted cycles of its acceptance.
+       prog_cover runs with bursts and rate recovery outputs of two beats, where
+       the bound is 11, and reaches 10
      - Every valid the sequencer drives is taken, the burst buffer offers a beat while
-       one of an accepted burst is unread, rate recovery offers its owed beat or end,
-       a rate recovery job waits only on the job before it, and no HARQ stream is busy
+       the sequencer reads a burst, rate recovery offers its owed beat or end, a rate
+       recovery job waits only on the job before it, and no HARQ stream is busy
      - A job comes once its burst has ended, with its beats stored unless it failed.
        Rate recovery runs one job at a time and returns its last LLR beat after the
-       last transmitted beat. JOB_DEPTH = 2, bursts of at most two beats, and at most
-       two LLR beats a job
+       last transmitted beat. JOB_DEPTH = 2 as in the Inline top, bursts of at most 16
+       beats, and at most 16 LLR beats a job
 
-The inline_seq check is bounded because k-induction does not close without lemmas on
-the sequencer state under aborts, so only waits that end within the first 22 cycles
-after reset are checked. The ring_cq and out_packet bounds are asserted again in the completion order
+The inline_seq bound depends on the longest burst B and the longest rate recovery
+output R, both in beats. It is ``1 + max(2B + 3 + max(3, B + 1), max(5, R + 4) +
+max(3, 2B - 1))`` counted cycles, which is 53 at B = R = 16 and 11 at B = R = 2. The
+first term is the wait behind a job that is marked by an abort while it waits to
+start and then drains its burst after the one before it, and the second the wait
+behind a good job whose rate recovery job waits for the one before it. The harness
+carries a lemma that bounds the counted cycles still to come from the sequencer
+state, the job ahead, the beats left in the burst readout and in the rate recovery
+job, and a pending abort beat. This lemma closes the induction. The induction slows
+down as the bursts grow, so bursts of full length are not proved.
+
+A counted cycle needs a beat from the burst buffer only while the sequencer reads a
+burst, not while some accepted burst has beats left. With sj_busy free, a job can lock
+and start its readout while the burst before it is still read, and a count of owed
+beats would then grow without end.
+
+The ring_cq and out_packet bounds are asserted again in the completion order
 checker and the output packet checker, where the out_packet bound applies to packets
-of any length. The inline_seq bound holds only at the sizes of its proof, so its
-checker keeps the issue bound for windows with every port ready.
+of any length. The inline_seq bound is proved only up to 16 beats, so its checker keeps
+the issue bound for windows with every port ready.
 
 7.2 Gate-Level Simulation
 -------------------------

@@ -8,8 +8,8 @@
 # within BOUND = 53 counted cycles of its acceptance, counting the cycles in
 # which every port the sequencer waits on moves. A lemma bounds the counted
 # cycles still to come from the sequencer state, and closes the induction.
-# The proof takes about a minute at 16 beats and did not finish in 300 s at
-# 64, so bursts of full length are not proved.
+# The induction slows down as the bursts grow, so bursts of full length are
+# not proved.
 #
 # prog_cover runs at the harness defaults of two beats, where the bound is 11,
 # and reaches a wait of 10 counted cycles, so the bound is tight there.
