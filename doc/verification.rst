@@ -543,11 +543,12 @@ and the rules assumed are listed below.
        four writes in flight
    * - out_packet progress (k-induction, depth 3)
      - The last beat of a packet leaves within D + 1 counted cycles of its result,
-       for D data beats. prog_cover reaches the bound
+       for D data beats. prog_cover reaches the bound with 32 data beats
      - The sink takes a valid beat or has none offered, and the information bits are
        offered while a beat of them is owed
-     - A result with data has 1 to 4 beats of information bits, one per 64 bits, with
-       out_last on the last, offered only for the open result
+     - A result with data has 1 to 128 beats of information bits, one per 64 bits,
+       which covers every bit count of the result port, with out_last on the last,
+       offered only for the open result
    * - inline_seq progress (k-induction, depth 2)
      - A job reaches the core within 53 counted cycles of its acceptance.
        prog_cover runs with bursts and rate recovery outputs of two beats, where

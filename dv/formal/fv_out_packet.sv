@@ -206,7 +206,7 @@ module fv_out_packet
   beat_t owed;
   logic  bits_legal;
 
-  assign beats_needed = has_data ? beat_t'((res_bits + LLR_CNT_W'(AXIS_DW - 1)) >> $clog2(AXIS_DW)) : '0;
+  assign beats_needed = has_data ? beat_t'(((LLR_CNT_W + 1)'(res_bits) + (LLR_CNT_W + 1)'(AXIS_DW - 1)) >> $clog2(AXIS_DW)) : '0;
   assign owed         = need_q - taken_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,7 +222,7 @@ module fv_out_packet
   end
 
   assign bits_legal = !res_valid || !has_data
-                   || (res_bits != '0 && res_bits <= LLR_CNT_W'(LIMIT * AXIS_DW));
+                   || (res_bits != '0 && int'(res_bits) <= LIMIT * AXIS_DW);
 
   m_bits_legal: assume property (@(posedge clk) bits_legal);
 
