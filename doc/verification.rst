@@ -157,7 +157,8 @@ The invariants of the statement of work and their checks are listed below.
      - Decoding Algorithm, Section 2.2
      - Bound checkers on the VN engine and the check engine inputs and outputs in both
        tops and their testbenches. sorter.sby proves the sorter output in make formal
-       (n_m = 8, GF(64))
+       at n_m = 8, over GF(64) with costs up to 15 and over GF(256) with costs up to
+       COST_MAX, so sums saturate
      - passes
    * - A converged frame satisfies every row over GF(2^m), and so does every encoder
        output

@@ -4,7 +4,8 @@
 
 // Operands are free valid messages over GF(64) at n_m = 8 with costs up to
 // 15, the budget anywhere from n_m to 2.n_m and the offset free. With
-// SATURATE the costs run up to COST_MAX, so sums of two costs saturate too.
+// SATURATE the symbols are those of GF(256) and the costs run up to
+// COST_MAX, so sums of two costs saturate too.
 module fv_sorter
   import spb_pkg::*;
   import spb_cn_pkg::*;
@@ -21,11 +22,12 @@ module fv_sorter
 
   localparam int TAG_BITS  = 2;
   localparam int FV_NM     = 8;
-  localparam int SYM_LIMIT = 64;
 `ifdef SATURATE
   localparam int COST_TOP  = COST_MAX;
+  localparam int SYM_LIMIT = 256;
 `else
   localparam int COST_TOP  = 15;
+  localparam int SYM_LIMIT = 64;
 `endif
 
   // ---------------------------------------------------------------------------
@@ -409,6 +411,10 @@ module fv_sorter
   c_result_saturated: cover property (@(posedge clk)
     rst_n && result_valid && result_msg.entry[FV_NM-1].cost == COST_W'(COST_MAX)
     && result_msg.comp == COST_W'(COST_MAX) && result_msg.entry[0].cost < COST_W'(COST_MAX));
+
+  // A result entry with a symbol outside GF(64)
+  c_result_wide_symbol: cover property (@(posedge clk)
+    rst_n && result_valid && int'(result_msg.entry[0].sym) >= 64);
 `endif
 
 endmodule

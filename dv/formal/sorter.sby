@@ -2,8 +2,8 @@
 # sorter.sby : check-engine sorter result at n_m = 8
 # =============================================================================
 
-# saturate and sat_cover let the operand costs reach COST_MAX, so the
-# sums of two costs and the compensation saturate.
+# saturate and sat_cover take symbols of GF(256) and let the operand costs
+# reach COST_MAX, so the sums of two costs and the compensation saturate.
 
 [tasks]
 prove
