@@ -556,8 +556,8 @@ module fv_inline_seq
     return issue_cost(rr, owed) + track_idle(max_of(0, tx - issue_cost(rr, owed)));
   endfunction
 
-  // The same head steps counted cycles before it reaches H_ISSUE. It loads
-  // its burst as late as it can.
+  // The same head steps counted cycles before it reaches H_ISSUE. Its burst
+  // is taken as loaded in the last of them, which leaves the most to read.
   function automatic int lock_left(int steps, int rr, logic owed);
     return steps + issue_left(max_of(0, rr - steps), owed && rr > steps, head_beats);
   endfunction
