@@ -501,3 +501,146 @@ SPB_TEST(probe_ring_sizes, 1500000) {
   quiet_end(env);
 }
 #endif
+
+// -----------------------------------------------------------------------------
+// Inputs far longer or shorter than any frame
+// -----------------------------------------------------------------------------
+SPB_TEST(probe_long_input, 2000000) {
+  Env env(bench);
+  bench.reset(bench.range(2, 6));
+  shape(bench);
+  const spb::Profile& small = case_profile("small64");
+  env.load(kGoodSlot, small);
+  env.clear_w1c();
+  env.enable();
+#if defined(SPB_BUILD_OFFLOAD)
+  env.setup_ring(0, 4, 4, bench.range(0, 3));
+  const int longest = 0xFFFF;
+#else
+  const int longest = 0x1FFF;
+#endif
+  const std::vector<uint8_t> info = random_bits(bench.rng(), spb::info_bit_count(small));
+  const int proc = 6;
+  int tag = 0x600;
+
+  const int first = tag++;
+  env.send(clean_frame(bench, small, kGoodSlot, 0, proc, true, first, info));
+  wait_done(env, 0, first, "first frame");
+
+  // Largest length field, and an empty input
+  struct Case {
+    int length;
+    int beats;
+    const char* what;
+  };
+  const int full = spb::tx_bit_count(small, 1);
+  const std::vector<Case> cases = {
+      {longest, -1, "largest length"},
+      {0, 1, "zero length"},
+      {full, kOffload ? -1 : 1000, "TLAST 1,000 beats late"},
+      {longest, -1, "largest length again"},
+  };
+  for (const Case& c : cases) {
+    const int t = tag++;
+    env.send(resized(clean_frame(bench, small, kGoodSlot, 1, proc, true, t, info), c.length, bench), 0, c.beats);
+    expect_model(env, 0, t, spb::ST_ABORTED, spb::CAUSE_LENGTH);
+    wait_done(env, 0, t, c.what);
+  }
+
+#if defined(SPB_BUILD_OFFLOAD)
+  spb::Job encode;
+  encode.op = spb::OP_ENCODE;
+  encode.slot = kGoodSlot;
+  encode.tag = tag++;
+  encode = resized(encode, longest, bench);
+  env.send(encode, 0);
+  expect_model(env, 0, encode.tag, spb::ST_ABORTED, spb::CAUSE_LENGTH);
+  wait_done(env, 0, encode.tag, "encode of the largest length");
+#endif
+
+  // Later frames decode, and the process kept the first frame's buffer
+  const int again = tag++;
+  env.send(clean_frame(bench, small, kGoodSlot, 2, proc, false, again, info));
+  expect_model(env, 0, again, spb::ST_CONVERGED, spb::CAUSE_NONE, 0);
+  for (int i = 0; i < 3; ++i) env.send(clean_frame(bench, small, kGoodSlot, bench.range(0, 3), i, true, tag++, info));
+  quiet_end(env);
+}
+
+#if defined(SPB_BUILD_OFFLOAD)
+// -----------------------------------------------------------------------------
+// An encode job held by its input keeps its copy referenced across a commit
+// -----------------------------------------------------------------------------
+SPB_TEST(probe_encode_reference, 1500000) {
+  Env env(bench);
+  bench.reset(bench.range(2, 6));
+  shape(bench);
+  auto& mem = bench.mem();
+  const spb::Profile& small = case_profile("small64");
+  spb::Profile next = small;
+  next.offset = (small.offset + 9) % 128;
+  const int s = kGoodSlot;
+  const int ring = bench.range(0, 3);
+  env.load(s, small);
+  env.clear_w1c();
+  env.enable();
+  env.setup_ring(ring, 4, 4, bench.range(0, 3));
+
+  // Input reads wait while the gate is set; descriptor fetches pass
+  bool gate = true;
+  bool gated_seen = false;
+  mem.read_gate = [&](uint64_t lo, uint64_t) {
+    const Ring& g = env.ring[ring];
+    const bool descriptor = lo >= g.sq_base && lo < g.sq_base + uint64_t(SPB_DESC_BYTES) * g.sq_size();
+    if (gate && !descriptor) gated_seen = true;
+    return gate && !descriptor;
+  };
+
+  spb::Job job;
+  job.op = spb::OP_ENCODE;
+  job.slot = s;
+  job.rv = bench.range(0, 3);
+  job.tag = 0x800;
+  job.input = spb::pack_bits(random_bits(bench.rng(), spb::info_bit_count(small)));
+  job.length = int(job.input.size());
+  env.send(job, ring);
+  wait_for(env, [&] { return gated_seen && env.apb.rd(SPB_ACCEPTED) == 1; }, kWaitLimit, "held encode job");
+  bench.step(bench.range(0, 100));
+  env.check_slot(s, "slot with an encode job in flight");
+
+  // The referenced copy becomes the shadow and refuses every change
+  env.write_profile(s, next);
+  env.validate(s);
+  env.apb.wr(SPB_SHADOW_FREE, 1u << s);
+  env.shadow_free_expect &= ~(1u << s);
+  env.commit(s);
+  env.check_slot(s, "slot committed over the held encode job");
+  if (env.slot[s].refcnt(env.slot[s].shadow()) != 1) fail("harness: the model holds no reference on the shadow");
+  const uint32_t decode = spb::header_regs(small)[spb::HDR_DECODE];
+  if (!env.slot_write(s, SPB_SLOT_DECODE, decode ^ 1u).error) fail("header write accepted on a referenced shadow");
+  env.slot_write(s, SPB_SLOT_EDGE_PTR, 0);
+  if (!env.slot_write(s, SPB_SLOT_EDGE_DATA, small.entry[0]).error) fail("EDGE_DATA write accepted on a referenced shadow");
+  env.slot_write(s, SPB_SLOT_EDGE_PTR, 0);
+  env.apb.read(reg::slot(s, SPB_SLOT_EDGE_DATA), Resp::ERR);
+  if (!env.slot_write(s, SPB_SLOT_CMD, SPB_SLOT_CMD_VALIDATE).error) fail("VALIDATE accepted on a referenced shadow");
+  if (!env.slot_write(s, SPB_SLOT_CMD, SPB_SLOT_CMD_COMMIT).error) fail("COMMIT accepted on a referenced shadow");
+  bench.step(bench.range(100, 500));
+  if (env.apb.rd(SPB_SHADOW_FREE) >> s & 1) fail("SHADOW_FREE set while the held encode job references the shadow");
+  env.check_slot(s, "slot after the refused accesses");
+
+  // The job encodes with the old copy and frees it
+  gate = false;
+  env.drain(kWaitLimit, "held encode job");
+  bench.step(4);
+  if (!(env.apb.rd(SPB_SHADOW_FREE) >> s & 1)) fail("SHADOW_FREE clear after the held encode job completed");
+  env.check_slot(s, "slot after the held encode job");
+
+  // Back to the first copy, and jobs on both codes
+  env.commit(s);
+  const std::vector<uint8_t> info = random_bits(bench.rng(), spb::info_bit_count(small));
+  env.send(clean_frame(bench, small, s, 0, 1, true, 0x810, info), ring);
+  job.tag = 0x811;
+  env.send(job, ring);
+  env.drain(kWaitLimit, "jobs after the commit back");
+  quiet_end(env);
+}
+#endif
