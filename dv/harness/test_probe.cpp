@@ -537,7 +537,7 @@ SPB_TEST(probe_long_input, 2000000) {
   const std::vector<Case> cases = {
       {longest, -1, "largest length"},
       {0, 1, "zero length"},
-      {full, kOffload ? -1 : 1000, "TLAST 1,000 beats late"},
+      {kOffload ? full + 1 : full, kOffload ? -1 : 1000, kOffload ? "one byte long" : "TLAST 1,000 beats late"},
       {longest, -1, "largest length again"},
   };
   for (const Case& c : cases) {
