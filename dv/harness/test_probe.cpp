@@ -365,6 +365,19 @@ SPB_TEST(probe_abort_noop, 2000000) {
   env.send(clean_frame(bench, small, kGoodSlot, 1, 2, true, tag_later, info), ring);
   wait_done(env, ring, tag_later, "frame posted after an ABORT write that matched no job");
 
+#if defined(SPB_BUILD_OFFLOAD)
+  // ABORT naming a descriptor that waits for CTRL.ENABLE, so it is not accepted
+  const int tag_waiting = 0x318;
+  env.enable(false);
+  env.send(clean_frame(bench, small, kGoodSlot, 2, 2, false, tag_waiting, info), ring);
+  bench.step(bench.range(300, 600));
+  if (env.apb.rd(SPB_ACCEPTED) != uint32_t(env.sb.accepted() - 1)) fail("job accepted with CTRL.ENABLE clear");
+  abort_write(env, abort_word(ring, tag_waiting));
+  bench.step(bench.range(10, 100));
+  env.enable(true);
+  wait_done(env, ring, tag_waiting, "job whose descriptor waited for CTRL.ENABLE during an abort");
+#endif
+
   // Jobs whose status is already fixed by a check, behind a decoding frame
   // (Offload) or as the oldest job with its packet held (Inline). The Inline
   // abort names the oldest job that has not completed, which is the failed one.
