@@ -647,8 +647,11 @@ SPB_TEST(probe_encode_reference, 1500000) {
   if (!(env.apb.rd(SPB_SHADOW_FREE) >> s & 1)) fail("SHADOW_FREE clear after the held encode job completed");
   env.check_slot(s, "slot after the held encode job");
 
-  // Back to the first copy, and jobs on both codes
+  // Back to the first copy, which leaves an unreferenced shadow behind
+  env.apb.wr(SPB_SHADOW_FREE, 1u << s);
   env.commit(s);
+  bench.step(2);
+  if (!(env.apb.rd(SPB_SHADOW_FREE) >> s & 1)) fail("SHADOW_FREE clear after a commit left an unreferenced shadow");
   const std::vector<uint8_t> info = random_bits(bench.rng(), spb::info_bit_count(small));
   env.send(clean_frame(bench, small, s, 0, 1, true, 0x810, info), ring);
   job.tag = 0x811;
