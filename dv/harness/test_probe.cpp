@@ -216,6 +216,8 @@ SPB_TEST(probe_precedence, 1500000) {
       if (!(status >> SPB_IRQ_BURST_ERROR & 1))
         fail("%s: IRQ_STATUS reads 0x%08x, BURST_ERROR expected for TLAST on the wrong beat", c.what, status);
     }
+    if (!kOffload && c.status == spb::ST_ABORTED && !(irq_status(env) >> SPB_IRQ_BURST_ERROR & 1))
+      fail("%s: BURST_ERROR not raised for a length mismatch", c.what);
     if (!kOffload) env.apb.wr(SPB_IRQ_STATUS, 1u << SPB_IRQ_BURST_ERROR);
   }
 
@@ -268,6 +270,26 @@ SPB_TEST(probe_precedence, 1500000) {
   env.send(clean_frame(bench, good, kGoodSlot, 2, proc, false, again, info));
   expect_model(env, 0, again, spb::ST_CONVERGED, spb::CAUSE_NONE, 0);
   wait_done(env, 0, again, "retransmission after the failed checks");
+
+  // Back to back on one process: a good frame, two that fail a check, and a
+  // retransmission that must combine with the good frame's write-back
+#if defined(SPB_BUILD_OFFLOAD)
+  bench.mem().max_latency = bench.range(100, 300);
+#endif
+  const int next_good = tag++;
+  const int next_again = tag + 2;
+  env.send(clean_frame(bench, good, kGoodSlot, 1, proc, true, next_good, info));
+  env.send(resized(clean_frame(bench, good, kGoodSlot, 3, proc, true, tag++, info), full - 9, bench));
+  env.send(clean_frame(bench, good, kEmptySlot, 0, proc, true, tag++, info));
+  env.send(clean_frame(bench, good, kGoodSlot, 3, proc, false, next_again, info));
+  tag++;
+  expect_model(env, 0, next_again, spb::ST_CONVERGED, spb::CAUSE_NONE, 0);
+  wait_done(env, 0, next_again, "retransmission behind two failed jobs");
+#if defined(SPB_BUILD_OFFLOAD)
+  bench.mem().max_latency = bench.range(0, 20);
+#else
+  env.apb.wr(SPB_IRQ_STATUS, 1u << SPB_IRQ_BURST_ERROR);
+#endif
 
   // A length mismatch is no AXI error
   const uint32_t status = irq_status(env);
@@ -558,6 +580,9 @@ SPB_TEST(probe_long_input, 2000000) {
     env.send(resized(clean_frame(bench, small, kGoodSlot, 1, proc, true, t, info), c.length, bench), 0, c.beats);
     expect_model(env, 0, t, spb::ST_ABORTED, spb::CAUSE_LENGTH);
     wait_done(env, 0, t, c.what);
+    if (!kOffload && !(irq_status(env) >> SPB_IRQ_BURST_ERROR & 1))
+      fail("%s: BURST_ERROR not raised for a length mismatch", c.what);
+    if (!kOffload) env.apb.wr(SPB_IRQ_STATUS, 1u << SPB_IRQ_BURST_ERROR);
   }
 
 #if defined(SPB_BUILD_OFFLOAD)
