@@ -685,3 +685,40 @@ SPB_TEST(probe_encode_reference, 1500000) {
   quiet_end(env);
 }
 #endif
+
+// -----------------------------------------------------------------------------
+// Full 4,096-LLR buffers on the first and last HARQ processes
+// -----------------------------------------------------------------------------
+SPB_TEST(probe_harq_full_size, 3000000) {
+  Env env(bench);
+  bench.reset(bench.range(2, 6));
+  shape(bench);
+  const spb::Profile& full = case_profile("gf256_n512");
+  const spb::Profile& small = case_profile("small64");
+  if (full.n * full.m != 4096) fail("harness: gf256_n512 does not fill a HARQ buffer");
+  const int full_slot = 6;
+  env.load(full_slot, full);
+  env.load(kGoodSlot, small);
+  env.clear_w1c();
+  env.enable();
+#if defined(SPB_BUILD_OFFLOAD)
+  env.setup_ring(0, 4, 4, bench.range(0, 3));
+#endif
+  const std::vector<uint8_t> full_info = random_bits(bench.rng(), spb::info_bit_count(full));
+  const std::vector<uint8_t> small_info = random_bits(bench.rng(), spb::info_bit_count(small));
+
+  // Weak LLRs, so the combined values differ from either transmission
+  auto frame = [&](const spb::Profile& prof, int slot, int rv, int proc, bool new_data, int tag,
+                   const std::vector<uint8_t>& info) {
+    const spb::Derived der = spb::validate(prof);
+    return decode_job(prof, slot, rv, proc, new_data, tag, clean_llr(prof, der, rv, info, bench.range(3, 9)));
+  };
+  env.send(frame(full, full_slot, 0, 15, true, 0x900, full_info));
+  env.send(frame(small, kGoodSlot, 0, 0, true, 0x901, small_info));
+  env.send(frame(small, kGoodSlot, 1, 14, true, 0x902, small_info));
+  env.send(frame(full, full_slot, 2, 15, false, 0x903, full_info));
+  env.send(frame(small, kGoodSlot, 3, 0, false, 0x904, small_info));
+  env.send(frame(small, kGoodSlot, 2, 14, false, 0x905, small_info));
+  for (int tag : {0x903, 0x904, 0x905}) expect_model(env, 0, tag, spb::ST_CONVERGED, spb::CAUSE_NONE, 0);
+  quiet_end(env);
+}
