@@ -49,7 +49,8 @@ void service(Env& env) {
 void wait_for(Env& env, const std::function<bool()>& done, uint64_t limit, const std::string& what) {
   const uint64_t start = env.bench.cycle();
   while (!done()) {
-    if (env.bench.cycle() - start > limit) fail("%s: not seen within %llu cycles", what.c_str(), (unsigned long long)limit);
+    if (env.bench.cycle() - start > limit)
+      fail("%s: not seen within %llu cycles", what.c_str(), (unsigned long long)limit);
     service(env);
     env.bench.step();
   }
@@ -293,7 +294,8 @@ SPB_TEST(probe_precedence, 1500000) {
 
   // A length mismatch is no AXI error
   const uint32_t status = irq_status(env);
-  if (kOffload && (status >> SPB_IRQ_DATA_ERROR & 1)) fail("IRQ_STATUS reads 0x%08x, DATA_ERROR set by no AXI error", status);
+  if (kOffload && (status >> SPB_IRQ_DATA_ERROR & 1))
+    fail("IRQ_STATUS reads 0x%08x, DATA_ERROR set by no AXI error", status);
   if (kOffload && env.apb.rd(SPB_ERROR_INFO) != 0) fail("ERROR_INFO set with no AXI error");
   quiet_end(env);
 }
@@ -656,7 +658,8 @@ SPB_TEST(probe_encode_reference, 1500000) {
   const uint32_t decode = spb::header_regs(small)[spb::HDR_DECODE];
   if (!env.slot_write(s, SPB_SLOT_DECODE, decode ^ 1u).error) fail("header write accepted on a referenced shadow");
   env.slot_write(s, SPB_SLOT_EDGE_PTR, 0);
-  if (!env.slot_write(s, SPB_SLOT_EDGE_DATA, small.entry[0]).error) fail("EDGE_DATA write accepted on a referenced shadow");
+  if (!env.slot_write(s, SPB_SLOT_EDGE_DATA, small.entry[0]).error)
+    fail("EDGE_DATA write accepted on a referenced shadow");
   env.slot_write(s, SPB_SLOT_EDGE_PTR, 0);
   env.apb.read(reg::slot(s, SPB_SLOT_EDGE_DATA), Resp::ERR);
   if (!env.slot_write(s, SPB_SLOT_CMD, SPB_SLOT_CMD_VALIDATE).error) fail("VALIDATE accepted on a referenced shadow");
