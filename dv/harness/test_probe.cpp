@@ -685,7 +685,36 @@ SPB_TEST(probe_encode_reference, 1500000) {
   job.tag = 0x811;
   env.send(job, ring);
   env.drain(kWaitLimit, "jobs after the commit back");
+
+  // An encode job aborted while it holds the shadow gives its reference back once
+  gate = true;
+  gated_seen = false;
+  job.tag = 0x820;
+  env.send(job, ring);
+  wait_for(env, [&] { return gated_seen && env.apb.rd(SPB_ACCEPTED) == uint32_t(env.sb.accepted()); }, kWaitLimit,
+           "second held encode job");
+  env.apb.wr(SPB_SHADOW_FREE, 1u << s);
+  env.shadow_free_expect &= ~(1u << s);
+  env.commit(s);
+  if (!env.slot_write(s, SPB_SLOT_CMD, SPB_SLOT_CMD_COMMIT).error) fail("COMMIT accepted on a referenced shadow");
+  abort_write(env, abort_word(ring, job.tag));
+  Expected* held = env.sb.find(ring, job.tag);
+  if (!held) fail("harness: the held encode job is not outstanding");
+  spb::CopyView view;
+  view.gen = held->cpl.gen;
+  held->cpl = spb::aborted_job(held->job, view, spb::CAUSE_SW_ABORT);
+  bench.step(bench.range(20, 200));
+  if (completed(env, ring, job.tag)) fail("encode job aborted with its input read outstanding completed");
+  gate = false;
+  wait_done(env, ring, job.tag, "aborted encode job");
+  bench.step(4);
+  if (!(env.apb.rd(SPB_SHADOW_FREE) >> s & 1)) fail("SHADOW_FREE clear after the aborted encode job completed");
+  env.check_slot(s, "slot after the aborted encode job");
+  env.commit(s);
+  job.tag = 0x821;
+  env.send(job, ring);
   quiet_end(env);
+  if (env.sb.by_status[spb::ST_ABORTED] != 1) fail("%d jobs aborted, 1 expected", env.sb.by_status[spb::ST_ABORTED]);
 }
 #endif
 
