@@ -402,6 +402,13 @@ The corner cases of the statement of work and the reset rules are listed below.
        to 15 cycles after it, with it cleared while four descriptors wait, and with
        acceptance on)
      - passes
+   * - Status precedence and length limits of both builds, HARQ identity across slots and
+       commits, aborts that match nothing or a job whose status is fixed, Inline
+       CTRL.ENABLE, rings of 2 and 4,096 entries, encode jobs that hold their copy across
+       a commit, full HARQ buffers on processes 0, 14 and 15
+     - probe_* (both tops). BURST_ERROR on an llr_count mismatch is checked by
+       probe_precedence_inline and probe_long_input_inline
+     - passes
    * - A frame that holds only its channel pages is aborted, or the core is reset while
        frames stage and map their pages
      - dec_core_stage_abort_channel, dec_core_stage_reset (decoder core only)
@@ -606,8 +613,8 @@ second reset cycle up to the 64th idle cycle after reset. An output that only
 qualifies a valid, ready or grant is data and is not listed.
 
 A top is checked from its block netlists (``ARGS="--netlists ..."``). Icarus took
-7.8 GB to compile the 822,301 cells of the Inline top check (make xcheck), about
-9.5 KB per cell, so the whole Inline top (4,410,125 cells) would need about 42 GB, more
+7.2 GB to compile the 748,772 cells of the Inline top check (make xcheck), about
+9.6 KB per cell, so the whole Inline top (4,397,588 cells) would need about 42 GB, more
 than the 24 GB of the build machines. The whole tops were not started. The lane blocks,
 which the tops hold eight or sixteen times, are named with ``--stubs`` instead. Each is first checked alone from its own block
 netlist and then enters the top as a stub. The stub drives its control outputs at the
