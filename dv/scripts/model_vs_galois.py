@@ -35,7 +35,7 @@ def build_cli():
     BUILD.mkdir(parents=True, exist_ok=True)
     sources = sorted(str(path) for path in (ROOT / "dv" / "model").glob("*.cpp"))
     sources.append(str(ROOT / "dv" / "model" / "test" / "model_cli.cpp"))
-    command = ["g++", "-O2", "-std=c++17", "-I", str(ROOT / "dv" / "model")] + sources + ["-o", str(CLI)]
+    command = ["g++", "-O1", "-std=c++17", "-I", str(ROOT / "dv" / "model")] + sources + ["-o", str(CLI)]
     result = subprocess.run(command, capture_output=True, text=True, timeout=240)
     if result.returncode != 0:
         print(result.stdout + result.stderr)
@@ -116,35 +116,43 @@ def check_encoder(path):
         return 0
     m, n, mrows = header["m"], header["n"], header["mrows"]
     k = n - mrows
-    field = galois.GF(2**m, irreducible_poly=header["poly"])
+    # galois keeps one class per field, so the check of the tables above left
+    # it in pure Python arithmetic
+    field = galois.GF(2**m, irreducible_poly=header["poly"], compile="auto")
     h = field.Zeros((mrows, n))
     row = 0
     for col, coef, row_last, _ in edges:
         h[row, col] = coef
         row += row_last
 
-    checked = 0
+    # Every codeword of the profile in one product and one solve, because
+    # galois compiles each new shape of matrix operation
+    names, infos, codes, txs, columns = [], [], [], [], []
     for rv in range(4):
         for seed in SEEDS:
             out = keyed(cli("encode", path, rv, seed))
-            info = [int(b) for b in out["info"]]
-            code = [int(b) for b in out["codeword"]]
-            tx = [int(b) for b in out["tx"]]
-            symbols = [sum(code[v * m + i] << i for i in range(m)) for v in range(n)]
-            c = field(symbols)
-            name = f"{path.name} RV {rv} seed {seed}"
-            if code[:k * m] != info:
-                fail(f"encode {name}: not systematic")
-            if np.any(h @ c):
-                fail(f"encode {name}: H.c is not zero")
-            parity = np.linalg.solve(h[:, k:], -(h[:, :k] @ c[:k]))
-            if list(map(int, parity)) != symbols[k:]:
-                fail(f"encode {name}: parity differs from the galois solution")
-            punct = header["punct"][rv]
-            kept = [b for v in range(n) if not (k <= v < k + punct) for b in code[v * m:(v + 1) * m]]
-            if tx != kept:
-                fail(f"encode {name}: transmitted bits are not the punctured codeword")
-            checked += 1
+            names.append((rv, f"{path.name} RV {rv} seed {seed}"))
+            infos.append([int(b) for b in out["info"]])
+            codes.append([int(b) for b in out["codeword"]])
+            txs.append([int(b) for b in out["tx"]])
+            columns.append([sum(codes[-1][v * m + i] << i for i in range(m)) for v in range(n)])
+    words = field(np.array(columns).T)
+    syndromes = h @ words
+    parity = np.linalg.solve(h[:, k:], -(h[:, :k] @ words[:k]))
+
+    for index, (rv, name) in enumerate(names):
+        code = codes[index]
+        if code[:k * m] != infos[index]:
+            fail(f"encode {name}: not systematic")
+        if np.any(syndromes[:, index]):
+            fail(f"encode {name}: H.c is not zero")
+        if list(map(int, parity[:, index])) != columns[index][k:]:
+            fail(f"encode {name}: parity differs from the galois solution")
+        punct = header["punct"][rv]
+        kept = [b for v in range(n) if not (k <= v < k + punct) for b in code[v * m:(v + 1) * m]]
+        if txs[index] != kept:
+            fail(f"encode {name}: transmitted bits are not the punctured codeword")
+    checked = len(names)
 
     # Noise-free unpunctured decode
     out = keyed(cli("encode", path, 3, 9))
