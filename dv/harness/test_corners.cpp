@@ -169,7 +169,7 @@ SPB_TEST(corner_commit_mid_frame, 6000000) {
   constexpr int kSlot = 3;
 
   spb::Profile long_code = case_profile("testcode");
-  long_code.iter_limit = 40;
+  long_code.iter_limit = 20;
   spb::Profile short_code = case_profile("small64");
   short_code.iter_limit = 63;
   const spb::Derived long_der = spb::validate(long_code);
