@@ -210,8 +210,40 @@ SPB_TEST(ring_cq_rebase, 3000000) {
     if (disabled && (old_ring || new_ring)) ++records_disabled;
   };
 
+  // Write bursts done, to find when every job's output is in memory
+  std::vector<std::pair<uint64_t, int>> writes_done;
+  auto prior_write_done = mem.on_write_done;
+  mem.on_write_done = [&writes_done, prior_write_done](uint64_t addr, int beats, int resp) {
+    writes_done.emplace_back(addr, beats);
+    if (prior_write_done) prior_write_done(addr, beats, resp);
+  };
+
   for (int i = 0; i < jobs; ++i) clean_job(env, prof, i, 0x7000 + i);
   wait_for(env, [&] { return env.apb.rd(SPB_ACCEPTED) == uint32_t(jobs); }, kWaitLimit, "every job accepted");
+
+  // Output of every job not yet completed
+  struct Output {
+    uint64_t lo = 0;
+    uint64_t hi = 0;
+    int beats = 0;
+  };
+  std::vector<Output> outputs;
+  for (int i = 0; i < jobs; ++i) {
+    const Expected* e = env.sb.find(0, 0x7000 + i);
+    if (!e) continue;
+    const int bytes = int(e->cpl.out.size());
+    outputs.push_back({e->out_addr, e->out_addr + uint64_t(bytes), (bytes + kAxiBeatBytes - 1) / kAxiBeatBytes});
+  }
+  auto outputs_written = [&outputs, &writes_done] {
+    int count = 0;
+    for (const Output& o : outputs) {
+      int beats = 0;
+      for (const auto& [addr, length] : writes_done)
+        if (addr >= o.lo && addr < o.hi) beats += length;
+      count += beats >= o.beats;
+    }
+    return count;
+  };
   const uint32_t written_before = env.apb.rd(SPB_COMPLETED);
   env.apb.wr(reg::ring(0, SPB_RING_CTRL), 0);
   bench.step(200);
@@ -219,17 +251,24 @@ SPB_TEST(ring_cq_rebase, 3000000) {
            "record write under way at the disable");
   disabled = true;
 
-  // Low half, then completions, then the high half
+  // Low half, then completions, then the high half. COMPLETED stays put while
+  // the ring is disabled, so the window ends 1,000 cycles after the last
+  // output write, which leaves every record held.
   env.apb.wr(reg::ring(0, SPB_RING_CQ_BASE_LO), uint32_t(new_base));
   const uint64_t window = bench.cycle();
+  uint64_t written_at = 0;
   while (bench.cycle() - window < 40000) {
     if (env.apb.rd(SPB_COMPLETED) == uint32_t(jobs)) break;
+    if (!written_at && outputs_written() == int(outputs.size())) written_at = bench.cycle();
+    if (written_at && bench.cycle() - written_at >= 1000) break;
     bench.step(64);
   }
   const uint32_t in_window = env.apb.rd(SPB_COMPLETED);
   env.apb.wr(reg::ring(0, SPB_RING_CQ_BASE_HI), uint32_t(new_base >> 32));
-  std::printf("%u records before the disable, %u after the high half, %d record writes while disabled\n",
-              written_before, in_window, records_disabled);
+  std::printf("%u records before the disable, %u after the high half, %d record writes while disabled, "
+              "window of %llu cycles, %d outputs written in it\n",
+              written_before, in_window, records_disabled, (unsigned long long)(bench.cycle() - window),
+              outputs_written());
   if (records_disabled != 0) fail("%d completion records written while the ring was disabled", records_disabled);
   if (written_before == uint32_t(jobs)) fail("harness: every job completed before the ring was disabled");
 
