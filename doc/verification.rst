@@ -300,9 +300,10 @@ The four targets of the statement of work are given below with their limits.
        10 iterations) at most 3,600 cycles per codeword back to back
      - throughput_testcode_offload (200-cycle memory), throughput_testcode_inline,
        throughput_testcode_lat500_offload (500-cycle memory),
-       throughput_testcode_harq_offload (200-cycle memory, with 14 of the 22 jobs
-       retransmissions that combine with their HARQ buffers)
-     - 3,319.2, 3,313.6, 3,314.4 and 3,318.5 cycles
+       throughput_testcode_harq_offload (200-cycle memory, with 4 of the 12 jobs
+       retransmissions that combine with their HARQ buffers), 12 frames each with the
+       last 10 counted; the first two at 22 frames in make measure
+     - 3,311.7, 3,309.2, 3,301.1 and 3,308.9 cycles; 3,319.2 and 3,313.6 at 22 frames
      - passes
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles
