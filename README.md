@@ -239,8 +239,8 @@ assumptions and depths are given below.
 | Proof | Assumptions | Sizes | Depth |
 | --- | --- | --- | --- |
 | ring_cq progress | jobs accepted only with room in their ring; completions name an open job; a write response only for a record whose two beats were sent; rings stop, restart and fill, writes fail, and the command, beats and responses stall freely | 4 rings, 16 jobs each, 4 writes in flight (full) | k-induction, depth 2; prog_cover reaches 16 |
-| out_packet progress | a result with data has ceil(bits/64) beats (1 to 4), offered only for the open result, with out_last on the last; sink and source stall freely | up to 4 data beats | k-induction, depth 3; bound reached |
-| inline_seq progress | jobs arrive after their burst has ended, with beats stored unless failed; rate recovery runs one job at a time, returns 1 to 2 LLR beats with the last no earlier than the last transmitted beat, then done; aborts, failures, length errors, sj_busy and every ready free | JOB_DEPTH 2, bursts of at most 2 beats | bounded, depth 22; prog_cover reaches 10 |
+| out_packet progress | a result with data has ceil(bits/64) beats (1 to 128, every bit count of the result port), offered only for the open result, with out_last on the last; sink and source stall freely | up to 128 data beats | k-induction, depth 3; bound reached at 32 data beats |
+| inline_seq progress | jobs arrive after their burst has ended, with beats stored unless failed; rate recovery runs one job at a time, returns 1 to 16 LLR beats with the last no earlier than the last transmitted beat, then done; aborts, failures, length errors, sj_busy and every ready free; a burst-buffer beat is required only while the sequencer reads a burst | JOB_DEPTH 2 (as in the Inline top), bursts of at most 16 beats | k-induction, depth 2; bound 53 = 1 + max(2B + 3 + max(3, B + 1), max(5, R + 4) + max(3, 2B - 1)) for bursts of B and rate-recovery outputs of R beats; prog_cover reaches 10 of 11 at two beats |
 
 ## Measured Results
 
@@ -276,7 +276,7 @@ named.
 | First access after a reset that cut traffic (reads waiting for data, writes waiting for responses, a W beat offered, a burst or an output packet in mid-transfer, a random point) | pass on both builds: APB completes in the second cycle without wait states, the Inline header beat is taken in the second cycle and ends as BAD_PROFILE, Offload keeps RREADY and BREADY high and issues nothing before the next doorbell | make test (reset_cut_first_access_offload, reset_cut_first_access_inline) |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
-| Formal proofs (22 checks) | reference counts, validation, per-ring completion order, sorter output (also with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26 (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 4 data beats, bound reached), an Inline job issued within 11 (bounded to depth 22, 10 reached); encoder scans at least 5 cycles apart (depth 2). 700 s wall with FORMAL_JOBS=2 on 8 cores shared with layouts | make formal |
+| Formal proofs (22 checks) | reference counts, validation, per-ring completion order, sorter output (also over GF(256) with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26 (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 128 data beats, bound reached at 32), an Inline job issued within 53 with bursts and rate-recovery outputs of up to 16 beats (k-induction depth 2; 11 at two beats, 10 reached); encoder scans at least 5 cycles apart (depth 2). 700 s wall with FORMAL_JOBS=2 on 8 cores shared with layouts | make formal |
 | Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M028, M030 and M012 left the table as lines gone, and M036, M037 and M038 were drawn for them and run alone (mutants.py run --ids) before CI; the miter of M010 follows the VN engine's lookup stage and was proved again (prove.py M010) | .ci/run (mutants.py run, prove.py) |
 | Line and branch coverage of rtl/ | 99.5% of line points (1,503 of 1,511) and 99.2% of branch points (2,245 of 2,264) after the listed exclusions; 154 of 155 cover points hit, the full VN order queue listed as a known miss | make coverage |
 | CI steps, clean clone, 8 cores shared with make synth of both tops and three layouts for most of the run | lint 68 s, elab 391 s (both builds side by side), test 2,962 s (231 passed, 4 known, 2 failed: model_selftest and model_vs_galois ran past their 120 s and 300 s limits under the extra load and pass alone on the same tree in 27 s and 140 s), coverage 6 s, mutant table 0 s, then side by side formal 399 s (22 checks, two at a time), mutants 383 s (24 rows killed, 6 equivalent rows not simulated) and mutant proofs 417 s (6 proved); 3,852 s in all | .ci/run |
@@ -397,8 +397,8 @@ at X in Icarus, with the platform's ASAP7 cell models, and checks that every lis
 control output is known after reset. On the RTL before the FB store slot change and the
 abort marks, 13 units pass from their own synthesis (spb_regs, spb_dma, spb_rst_sync,
 spb_core_fork, spb_core_ram_fifo, spb_harq_ctl, spb_output, spb_rate_rec, spb_burst_fe,
-spb_harq_mem, spb_offload_cpl, spb_ring_cq, spb_ring_fe) and 13 from the block
-netlists of make synth (spb_regs, spb_inline_io, spb_offload_io, spb_encoder,
+spb_harq_mem, spb_offload_cpl, spb_ring_cq, spb_ring_fe). On this release's RTL, 13
+pass from the block netlists of make synth (spb_regs, spb_inline_io, spb_offload_io, spb_encoder,
 spb_sym_former, spb_vn_unit, spb_decision, spb_fb_unit, spb_gf_perm, spb_syndrome,
 spb_operand_gather, spb_output, spb_msg_mem). spb_job_router, spb_profile_mgr (and
 spb_ctrl) and spb_layer_sched fail, because a ready follows the request fields while
@@ -408,23 +408,23 @@ Section 7.2).
 
 | Check (make xcheck, Icarus) | Cells | Compile | Run |
 | --- | --- | --- | --- |
-| spb_inline, lanes as stand-ins | 822,301 | 162 s, 7.8 GB | 134 s, 2.8 GB |
-| spb_offload, lanes as stand-ins | 1,004,382 | 205 s, 9.5 GB | 152 s, 3.4 GB |
-| spb_layer_sched (block, 4 sub-blocks) | 319,613 | 50 s, 2.7 GB | 51 s (fails: c2v_ready, fdone_ready) |
-| spb_fb_unit (block, with check engines) | 312,647 | 53 s, 2.7 GB | 62 s |
-| spb_msg_mem (block) | 209,227 | 31 s, 2.0 GB | 29 s |
+| spb_inline, lanes as stand-ins | 748,772 | 215 s, 7.2 GB | 151 s, 2.5 GB |
+| spb_offload, lanes as stand-ins | 931,465 | 207 s, 8.9 GB | 145 s, 3.2 GB |
+| spb_layer_sched (block, 4 sub-blocks) | 319,613 | 47 s, 2.7 GB | 53 s (fails: c2v_ready, fdone_ready) |
+| spb_fb_unit (block, with check engines) | 315,287 | 65 s, 2.7 GB | 65 s |
+| spb_msg_mem (block) | 209,227 | 27 s, 2.0 GB | 27 s |
 
 `make netlist` compared the netlists of spb_regs and spb_dma with their RTL on random
 stimulus without a mismatch, in Verilator with the platform's combinational models and
 the flop models of dv/netlist/asap7_flops.v.
 
 `make netlist_top` built the Inline top in Verilator from its 17 block netlists
-(4,410,125 cells). Its 11 block libraries took 5,734 s of build time (peak 3.8 GB) and
-the final build 231 s, and e2e_small64_inline (seed 1) passed in 199 s. The Offload top
-(19 netlists, 4,592,206 cells) reused the 9 libraries it shares with Inline and built 4
-more in 846 s; its final build took 191 s, and e2e_small64_offload passed in 208 s. In
-both tests 10 jobs converged, every one equal to the model, and the H check passed.
-Both ran on the netlists of the make synth above.
+(4,397,588 cells) of this release's make synth. Its 11 block libraries took 3,729 s
+(peak 3.8 GB) and the final build 195 s, 5,498 s of CPU time in all, and
+e2e_small64_inline (seed 1) passed in 202 s. The Offload top (19 netlists, 4,580,281
+cells) reused the 9 libraries it shares with Inline and built 4 more in 284 s. Its final
+build took 224 s (1,069 s of CPU time in all), and e2e_small64_offload passed in 208 s.
+In both tests 10 jobs converged, every one equal to the model, and the H check passed.
 
 ## Implementation
 
@@ -454,6 +454,19 @@ link as OpenSTA timing models, because eight copies of their netlists would need
 A block netlist newer than its sources is reused. `make synth UNIT=<module>` synthesizes
 one unit.
 
+The unit summaries take the cell and macro counts and areas, the port count, the worst
+setup and hold slack over both corners and the router's violation count from the flow's
+own metrics. syn/report.tcl adds only the worst path of each check and corner with its
+start and end point, the register-to-register path and the macro kinds, and before
+placement it times data pins only. make synth takes the cell, macro and block counts and
+the area of every block from the flow's synthesis statistics and the macro areas from
+OpenSTA, and drops the parameter lists on the block instances of the netlists, which
+OpenSTA does not read. The flow's own hierarchical synthesis runs a whole top in one
+Yosys process, and its block flow starts from finished block layouts, so the tops are
+still synthesized block by block. The link step of the shortened syn/hier.py, run on
+copies of this release's block netlists, gave the same summaries and timing reports as
+make synth (600 s of CPU time and 4.0 GB at most for both tops).
+
 `make pnr UNIT=<module>` takes one unit to routing and checks setup and hold at the slow
 and fast corners, unrouted nets and router DRC. Synthesis and each report stop after
 2,400 s (SYN_TIMEOUT), and the layout stops after 10,800 s (PNR_TIMEOUT). `make pnr`
@@ -468,7 +481,32 @@ queues, spb_prof_etab with four of its sixteen edge-table copies (COPIES=4), and
 spb_layer_issue with two-entry lane queues (LANE_DEPTH=2). `SYN_REDUCED=1 make synth
 UNIT=<module>` synthesizes a reduced unit at the parameters of its line. Where the pins
 of a unit need more die edge than 40% utilization gives, the configuration makes its die
-a square sized from the pin count.
+a square sized from the pin count. With `PNR_REUSE=1`, make pnr keeps the finished
+layout of a unit whose netlist (without its source line attributes), syn/config.mk and
+syn/constraint.sdc are those it was laid out from, so the list can be laid out over
+several runs.
+
+The logic of a split unit outside its listed sub-units (glue) is not laid out. It was
+measured by synthesizing each parent with the settings of make synth and its listed
+sub-units as black boxes, and the totals come from the block netlists of make synth
+(spb_ctrl, spb_dec_core and spb_cn_array, which have no block netlist, as the sum of
+their parts). The table below gives the glue of every split unit.
+
+| Parent | Cells outside the listed sub-units | Cells in all |
+| --- | --- | --- |
+| spb_offload | 0 | 4,580,281 |
+| spb_inline | 2 | 4,397,588 |
+| spb_ctrl | 66 | 94,973 (Offload), 94,925 (Inline) |
+| spb_profile_mgr | 276 | 93,901 |
+| spb_offload_io | 24 | 85,878 |
+| spb_encoder | 894 | 101,253 |
+| spb_dec_core | 7,206 | 4,275,862 |
+| spb_cn_array | 0 | 2,522,296 |
+| spb_fb_unit | 3,951 | 315,287 |
+| spb_sym_former | 11,750 | 119,392 |
+| spb_vn_unit | 27 | 95,629 |
+| spb_ecn | 1,122 | 46,054 |
+| spb_layer_sched | 3,120 | 319,613 |
 
 ## Known Issues
 
@@ -502,12 +540,12 @@ with their failure messages and do not fail `make test`.
 | Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops; register to register +1,273). The layout buffers the reset. |
 | Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma) and +14 ps (spb_dec_hold), because the flow repairs hold to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
-| Netlist simulation of the tops | make netlist_top runs one short test per top (e2e_small64_inline, e2e_small64_offload) without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it. Whether the block libraries start from the harness's random state was not checked. The whole tops were not started from X, because Icarus would need about 42 GB; make xcheck starts each top's glue and single blocks from X, with the lane blocks as stand-ins checked alone. spb_job_router (core_job_ready), spb_profile_mgr and spb_ctrl (et_req_ready, et_rsp_valid) and spb_layer_sched (c2v_ready, fdone_ready) fail make xcheck alone, because each ready follows the request fields while no request is made; the tops' control outputs stay known. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted. The control and held port lists of dv/netlist/units.txt are written by hand. The gate-level runs used the netlists of the RTL before the FB store slot change and the abort marks. |
+| Netlist simulation of the tops | make netlist_top runs one short test per top (e2e_small64_inline, e2e_small64_offload) without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it. Whether the block libraries start from the harness's random state was not checked. The whole tops were not started from X, because Icarus would need about 42 GB (Inline) and 44 GB (Offload), estimated from the memory per cell of the top checks and not measured. make xcheck starts each top's glue and single blocks from X, with the lane blocks as stand-ins checked alone. spb_job_router (core_job_ready), spb_profile_mgr and spb_ctrl (et_req_ready, et_rsp_valid) and spb_layer_sched (c2v_ready, fdone_ready) fail make xcheck alone, because each ready follows the request fields while no request is made. The tops' control outputs stay known. The held inputs of make xcheck (valids, readies, strobes and register levels, which the Interface Specification requires to be known) stay at zero, and every other input is driven from X. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted. The control and held port lists of dv/netlist/units.txt are written by hand. |
 | Read data of the RAM wrappers is not held with macros (ram_macros_hold) | The wrappers promise read data only in the cycle after the read (Microarchitecture, Section 4); the register arrays hold it, the macro models do not. The top-level tests on the macro models pass. |
 | VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
-| Formal bounds at small settings | The progress bounds count only cycles in which the environment offers what the unit waits on, so they bound a unit's own delay, not how long its neighbours stall. The Inline issue bound (11 counted cycles) is a bounded proof to depth 22 at JOB_DEPTH = 2 with bursts and rate-recovery outputs of at most two beats, because k-induction does not close without lemmas on the sequencer state under aborts; its rate-recovery and burst-buffer rules are written from the ports, and its checker keeps the bound for windows with every port ready. The output packet bound is proved for up to four data beats and asserted in simulation at any length. The sorter saturation proof runs at GF(64) with n_m = 8. |
+| Formal bounds at small settings | The progress bounds count only cycles in which the environment offers what the unit waits on, so they bound a unit's own delay, not how long its neighbours stall. The Inline issue bound is a complete k-induction proof at JOB_DEPTH = 2 with bursts and rate-recovery outputs of at most 16 beats, where it is 53 counted cycles. The induction slows as bursts grow (32 beats took about 119 s, 64 beats did not finish in 300 s), so bursts of full length are not proved, and its checker keeps the issue bound for windows with every port ready. Its rate-recovery and burst-buffer rules are written from the ports. The output packet bound is proved for every bit count of the result port. The sorter saturation proof runs at n_m = 8 over GF(256). |
 | CI over its aims | The replay of the recorded test seconds over the measured build times gives about 39 minutes for the whole run on 8 free cores and 140 minutes on 2 (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. The clean-clone run of this release took 3,852 s on 8 cores that it shared with make synth and three layouts. make test is bound by CPU time: the four top models take about 900 s of CPU time each to build, and the top-level tests run at a few hundred cycles per second. About half of the simulator's CPU time goes to the check engines of the eight FB units, which are evaluated in every cycle, idle or not (perf on reg_reset_values_offload and e2e_testcode_offload). Not done yet: building the tops once with the RAM macro models and coverage (two top builds less, a test step of about 1,370 s on 8 cores and 5,490 s on 2 in the same replay), sharing the FB unit model between the builds, and shorter feature tests in make test. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
 | Wall-clock limits of the model tests | model_selftest (120 s) and model_vs_galois (300 s) ran past their limits in the clean-clone run of this release, which shared the machine with make synth and three layouts; on the same tree they take 27 s and 140 s alone on a loaded machine, and 36 s and 64 s in dv/tests/test_seconds.txt. A machine with fewer cores may need longer limits. |
