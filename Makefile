@@ -108,9 +108,9 @@ $(BUILD_DIR)/tb/%/model: FORCE
 	  $(call file_flags,dv/tb/$*/flags) $(call cov_flags,tb_$*) -f dv/tb/$*/files.f $(wildcard dv/tb/$*/*.cpp))
 
 # The same testbenches against the RAM macro simulation models: SPB_SYNTH_MACROS
-# makes the RAM wrappers map their arrays to ASAP7 macros as in synthesis. These
-# models carry no coverage, because the wrappers' macro choice runs at
-# elaboration and its functions would count as lines never executed.
+# makes the RAM wrappers map their arrays to ASAP7 macros as in synthesis.
+# These models carry no coverage. The tops are built on the same macro models
+# with coverage.
 MACRO_FLAGS := +define+SPB_SYNTH_MACROS -f dv/netlist/macros/macros.f
 
 $(BUILD_DIR)/tbm/%/model: FORCE
@@ -120,22 +120,14 @@ $(BUILD_DIR)/tbm/%/model: FORCE
 	  $(call file_flags,dv/tb/$*/flags) $(MACRO_FLAGS) -f dv/tb/$*/files.f \
 	  $(wildcard dv/tb/$*/*.cpp)
 
-# Binds to a module absent from a build do not elaborate, so each build has
-# its own checker list.
+# Each top is built once, on the RAM macro models, so that every top-level
+# test runs on the arrays that synthesis maps to. Binds to a module absent
+# from a build do not elaborate, so each build has its own checker list.
 $(BUILD_DIR)/top/%/model: FORCE
 	@mkdir -p $(@D)
 	cd $(ROOT) && $(call hier_build,\
 	  $(SIM_FLAGS) --top-module spb_$* -Mdir $(@D) -CFLAGS -I$(ROOT)/dv/harness -CFLAGS -I$(ROOT)/sw \
-	  -CFLAGS -DSPB_BUILD_$(shell echo $* | tr a-z A-Z) $(cov_hier_flags) dv/harness/hier.vlt \
-	  -f rtl/spb_$*.f -f dv/checkers/checkers_$*.f $(wildcard dv/harness/*.cpp dv/model/*.cpp),\
-	  $(@D),spb_$*,$(TOP_JOBS),$(TOP_OPT))
-
-# The tops against the RAM macro simulation models, without coverage
-$(BUILD_DIR)/topm/%/model: FORCE
-	@mkdir -p $(@D)
-	cd $(ROOT) && $(call hier_build,\
-	  $(SIM_FLAGS) --top-module spb_$* -Mdir $(@D) -CFLAGS -I$(ROOT)/dv/harness -CFLAGS -I$(ROOT)/sw \
-	  -CFLAGS -DSPB_BUILD_$(shell echo $* | tr a-z A-Z) $(MACRO_FLAGS) dv/harness/hier.vlt \
+	  -CFLAGS -DSPB_BUILD_$(shell echo $* | tr a-z A-Z) $(cov_hier_flags) $(MACRO_FLAGS) dv/harness/hier.vlt \
 	  -f rtl/spb_$*.f -f dv/checkers/checkers_$*.f $(wildcard dv/harness/*.cpp dv/model/*.cpp),\
 	  $(@D),spb_$*,$(TOP_JOBS),$(TOP_OPT))
 

@@ -27,3 +27,14 @@ coverage_off -file "*rtl/spb_ring_fe.sv" -lines 352              // default: beg
 
 // Default arm of a case over every encoding of the access target, never taken
 coverage_off -file "*rtl/spb_regs.sv" -lines 329                 // default: begin
+
+// Macro choice of the RAM wrappers in the macro builds, evaluated only at
+// elaboration for a localparam
+coverage_off -file "*rtl/spb_ram.sv" -lines 52                   // function automatic int tiling_cost(input int kind);
+coverage_off -file "*rtl/spb_ram.sv" -lines 58                   // function automatic int cheapest_kind();
+coverage_off -file "*rtl/spb_ram.sv" -lines 60                   // for (int kind = 1; kind < KINDS; kind++) begin
+coverage_off -file "*rtl/spb_ram.sv" -lines 61                   // if (tiling_cost(kind) < tiling_cost(best)) begin
+coverage_off -file "*rtl/spb_ram_1r1w.sv" -lines 45              // function automatic int tiling_cost(input int kind);
+coverage_off -file "*rtl/spb_ram_1r1w.sv" -lines 51              // function automatic int cheapest_kind();
+coverage_off -file "*rtl/spb_ram_1r1w.sv" -lines 53              // for (int kind = 1; kind < KINDS; kind++) begin
+coverage_off -file "*rtl/spb_ram_1r1w.sv" -lines 54              // if (tiling_cost(kind) < tiling_cost(best)) begin

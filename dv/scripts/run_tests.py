@@ -42,8 +42,8 @@ def parse_testlist(path):
         timeout = [token for token in tokens if token.startswith("timeout=")]
         fields = [token for token in tokens if not token.startswith("timeout=")]
         where = f"{path}:{number}"
-        if len(fields) < 3 or fields[1] not in ("tb", "tbm", "top", "topm", "py"):
-            errors.append(f"{where}: expected '<name> <tb|tbm|top|topm|py> <target> ...'")
+        if len(fields) < 3 or fields[1] not in ("tb", "tbm", "top", "py"):
+            errors.append(f"{where}: expected '<name> <tb|tbm|top|py> <target> ...'")
             continue
         name, kind, target, args = fields[0], fields[1], fields[2], fields[3:]
         if kind != "py" and not (args and args[0].isdigit()):
@@ -127,11 +127,9 @@ def command_of(test):
         binary = BUILD_DIR / test["kind"] / test["target"] / ("Vtb_" + test["target"])
         seed = test["args"][0]
         return [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + test["args"][1:]
-    if test["kind"] in ("top", "topm"):
-        # A topm test runs the harness test of its name without "_macros"
-        binary = BUILD_DIR / test["kind"] / test["target"] / ("Vspb_" + test["target"])
-        name = test["name"].removesuffix("_macros")
-        return [str(binary), "--test", name, "--seed"] + test["args"]
+    if test["kind"] == "top":
+        binary = BUILD_DIR / "top" / test["target"] / ("Vspb_" + test["target"])
+        return [str(binary), "--test", test["name"], "--seed"] + test["args"]
     return [sys.executable, test["target"]] + test["args"]
 
 
