@@ -53,7 +53,7 @@ def main():
         verdicts = {test["name"]: test["verdict"] for test in json.loads(RESULTS.read_text())["tests"]}
     files = []
     for test in tests:
-        if test["kind"] in ("py", "tbm", "topm"):
+        if test["kind"] in ("py", "tbm"):
             continue
         data = DATA_DIR / (test["name"] + ".dat")
         if data.is_file():
