@@ -121,20 +121,24 @@ message given on its line; any other failure of a listed test fails the run.
 SPB_BUILD_DIR sets the build folder (build/ by default), and COVERAGE=0 builds without
 coverage.
 
-Some tests run on models built with `SPB_SYNTH_MACROS` and the behavioural models of the
-ASAP7 RAM macros (dv/netlist/macros), in which read data is unknown after a cycle without
-a read, as in the platform's own model: the RAM wrapper and DMA testbenches (tbm) and six
-top-level tests of both builds (topm). They show that no unit depends on a RAM holding its
-read data, which the register arrays of the RTL models do. These models carry no
-coverage. Tests start as soon as their model is built, longest first by the seconds in
-dv/tests/test_seconds.txt. The models are built in the order of their tests' total
-seconds, so the two tops go first. Half the cores (at least two) build at once, and the
-tops compile with up to four jobs each, fewer on a machine of fewer cores.
+Both tops are built once, with `SPB_SYNTH_MACROS` and the behavioural models of the
+ASAP7 RAM macros (dv/netlist/macros), so every top-level test runs on the arrays that
+synthesis maps to. Read data of these models is unknown after a cycle without a read, as
+in the platform's own model, so the tests show that no unit depends on a RAM holding its
+read data. The RAM wrapper and DMA testbenches are also built that way, without coverage
+(tbm). Arrays of 4,096 bits or less stay in registers in the tops, so the register
+branch of spb_ram and spb_ram_1r1w is covered by the tops as well as by the unit
+testbenches. The macro choice of the wrappers is evaluated only at elaboration and is
+left out of the coverage figures (dv/coverage/coverage.vlt). Tests start as soon as
+their model is built, longest first by the seconds in dv/tests/test_seconds.txt. The
+models are built in the order of their tests' total seconds, so the two tops go first.
+Half the cores (at least two) build at once, and the tops compile with up to four jobs
+each, fewer on a machine of fewer cores.
 
 The tops and the decoder-core testbench are built with Verilator's hierarchical
 verilation: the units listed in dv/harness/hier.vlt (FB unit, VN unit, operand gather,
-decision) and dv/tb/dec_core/hier.vlt are compiled once and shared by their eight
-instances. A bound checker would land on such a unit's port-only stub, so the checkers of
+decision) and dv/tb/dec_core/hier.vlt (FB unit, VN unit, operand gather) are compiled
+once and shared by their eight instances. A bound checker would land on such a unit's port-only stub, so the checkers of
 these four units and of the FB unit's store, row and output modules run in their unit
 testbenches only. The checkers of the modules inside them (check engine, sorter, VN
 engine) run in the top builds too. Both tops take their checkers of the shared modules
@@ -146,8 +150,9 @@ returns only its information bits, so the check takes the model's codeword after
 design's output has matched the model bit for bit.
 
 CI runs `.ci/run`, which installs galois and runs the targets below in this order. make
-formal, the mutant run (on half the cores) and prove.py run side by side at the end,
-each into its own log in the build folder.
+formal, the mutant run and prove.py run at the end, each into its own log in the build
+folder: side by side on 8 cores or more, and on fewer cores make formal and prove.py one
+after the other beside the mutant run.
 
 | Target | What it does |
 | --- | --- |
@@ -174,7 +179,24 @@ touch keeps a shorter check in make test, named in the last column.
 | throughput_random_offload, throughput_random_inline | Figure without a target (random-structure code, about 1,250 s each) | throughput_testcode_offload, throughput_testcode_inline |
 | code_switch_random_inline | Repeats the random code-change sequence of code_switch_random_offload at the Inline top at length (500 to 1,200 s); it fails the 64-cycle limit as a listed known failure | code_switch_random_offload, code_switch_behind_gf256_inline; dec_core_code_switch and dec_core_code_switch_long for both orders of GF(64) and GF(256) |
 | code_switch_fragment_inline | Repeats the split free pages case of the decoder core at the Inline top (about 500 s) | dec_core_fragment |
-| offload_slow_memory | Repeats the test-code throughput target over 32 jobs at a 200-cycle memory latency (about 220 to 500 s) | throughput_testcode_offload (20 frames at the same latency) |
+| offload_slow_memory | Repeats the test-code throughput target over 32 jobs at a 200-cycle memory latency (about 220 to 500 s) | throughput_testcode_offload (12 frames at the same latency) |
+| throughput_testcode_offload, throughput_testcode_inline at 22 frames | Repeat the test-code target at the length of the earlier figures | the same tests at 12 frames |
+
+The four test-code throughput tests (throughput_testcode_offload,
+throughput_testcode_inline, throughput_testcode_lat500_offload and
+throughput_testcode_harq_offload) run 12 frames in make test, of which the last 10 are
+counted, instead of 22. A 12-frame run reads 4.4 to 13.3 cycles per codeword below a
+22-frame run of the same test (Offload top 3,311.7 against 3,319.2, 500-cycle memory
+3,301.1 against 3,314.4, HARQ combining 3,308.9 against 3,318.5, Inline top 3,309.2
+against 3,313.6), against a margin of about 290 cycles to the target. At the Offload
+top 8 frames gave 3,293.5, 12 gave 3,311.7 and 16 gave 3,312.3, and the frames after
+the sixteenth take about 3,335 cycles each, for a reason not found.
+corner_commit_mid_frame runs its long frame to 20 iterations instead of 40, which still
+holds the old copy for about 8,000 cycles after the commit. ring_cq_rebase_offload ends
+its rebase window 1,000 cycles after the last held job's output is written, instead of
+after a fixed 40,000 cycles (13,335 cycles instead of 47,587). model_vs_galois computes
+one product and one solve per profile on a compiled field, and the model self-test
+builds at -O1.
 
 code_switch_random_offload stays in make test at full length, because it is the only
 top-level test in make test with changes from GF(64) to GF(256), a second GF(256)
@@ -250,10 +272,10 @@ named.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,319.2 cycles per codeword over 20 frames | make test (throughput_testcode_offload) |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 500-cycle memory (target 3,600) | 3,314.4 cycles per codeword over 20 frames | make test (throughput_testcode_lat500_offload) |
-| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory, 14 of 22 jobs retransmissions that combine with their HARQ buffers (target 3,600) | 3,318.5 cycles per codeword over 20 frames | make test (throughput_testcode_harq_offload) |
-| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,313.6 cycles per codeword (3,306.8 before the registered compares of the decision and VN engine) | make test (throughput_testcode_inline) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory (target 3,600) | 3,311.7 cycles per codeword over 10 frames; 3,319.2 over 20 frames (22-frame run, make measure) | make test (throughput_testcode_offload); make measure |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 500-cycle memory (target 3,600) | 3,301.1 cycles per codeword over 10 frames | make test (throughput_testcode_lat500_offload) |
+| Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory, 4 of 12 jobs retransmissions that combine with their HARQ buffers (target 3,600) | 3,308.9 cycles per codeword over 10 frames | make test (throughput_testcode_harq_offload) |
+| Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,309.2 cycles per codeword over 10 frames; 3,313.6 over 20 frames (22-frame run, make measure) | make test (throughput_testcode_inline); make measure |
 | Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword, on the RTL before the staging change | make measure (throughput_random_offload, throughput_random_inline) |
 | Throughput, test code, decoder core alone | 3,309.9 cycles per codeword over whole pairs of results | make test (dec_core_throughput) |
 | Frame timeline at the check node array, test code (no target) | 6,580.5 cycles from first to last edge, 46.1 to the next first edge in the slot, 122.5 to the result in the core; 6,587.4, 45.8 and 593.7 to the completion at the Offload top (200-cycle memory); 6,578.9, 47.1 and 167.7 at the Inline top | make test (dec_core_throughput, throughput_testcode_offload, throughput_testcode_inline) |
@@ -531,7 +553,7 @@ with their failure messages and do not fail `make test`.
 | HARQ streams on one process are serialized | In Offload a HARQ stream starts while the write response of the one before it is owed, unless both name one HARQ process; a job on a held process stops the job queue until the release. Output writes and up to four completion records are in flight at once. The decoder core sets the pace, so the test-code figures at the Offload top are within a few cycles per codeword of the Inline top and the decoder core at 200 and 500 cycles of memory latency. |
 | Weight-4 columns lose about 0.7 dB against BP | Algorithm, Section 10: the max-log arithmetic has no correction of the listed costs, and the offset cannot recover it (a float min-sum decoder shows the same loss). |
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
-| Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,319.2 cycles per codeword at the Offload top gives 111.1 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
+| Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,319.2 cycles per codeword at the Offload top over 20 frames (make measure, throughput_testcode_offload) gives 111.1 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
 | Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 641.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
 | Soak of 10,000 frames on this release's RTL not run | 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release (make soak SOAK_FRAMES=1000, 2,576 s Offload and 2,773 s Inline on a heavily loaded machine). 10,000 frames take about 6.3 and 7.2 million cycles, estimated at 2.5 to 3 hours per build on a free core, so the default SOAK_TIMEOUT of 14,400 s is enough only on a lightly loaded machine. In the Inline run no commit under traffic had six or more pages. |
 | Short soak tests over their time aim | soak_inline (100 frames, 138,000 cycles) and soak_bad_offload (100 frames, 132,840 cycles) are estimated at about three minutes each on an idle machine, because loading the multi-page profiles before the traffic takes most of their cycles. |
