@@ -13,6 +13,7 @@
 #include "axi_mem.h"
 #include "env.h"
 #include "regmap.h"
+#include "test_steps.h"
 #include "tests.h"
 
 using namespace tb;
@@ -22,32 +23,6 @@ namespace {
 constexpr int kSlot = 0;
 constexpr uint64_t kWaitLimit = 200000;
 constexpr int kWrongId = 5;
-
-void service(Env& env) {
-  for (int r = 0; r < kRings; ++r) {
-    Ring& g = env.ring[r];
-    if (g.enabled && g.consume && g.cq_head != g.cq_next) {
-      env.apb.wr(reg::ring(r, SPB_RING_CQ_HEAD), g.cq_next);
-      g.cq_head = g.cq_next;
-    }
-  }
-}
-
-void wait_for(Env& env, const std::function<bool()>& done, uint64_t limit, const std::string& what) {
-  const uint64_t start = env.bench.cycle();
-  while (!done()) {
-    if (env.bench.cycle() - start > limit)
-      fail("%s: not seen within %llu cycles", what.c_str(), (unsigned long long)limit);
-    service(env);
-    env.bench.step();
-  }
-}
-
-bool completed(Env& env, int queue, int tag) {
-  for (const auto& d : env.sb.done_log)
-    if (d.queue == queue && d.tag == tag) return true;
-  return false;
-}
 
 void expect_abort(Env& env, int queue, int tag, int cause) {
   Expected* e = env.sb.find(queue, tag);

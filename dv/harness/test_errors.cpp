@@ -11,6 +11,7 @@
 #include "apb_driver.h"
 #include "env.h"
 #include "regmap.h"
+#include "test_steps.h"
 #include "tests.h"
 #if defined(SPB_BUILD_OFFLOAD)
 #include "axi_mem.h"
@@ -31,38 +32,6 @@ constexpr uint64_t kQuietCycles = 2000;
 // -----------------------------------------------------------------------------
 // Helpers
 // -----------------------------------------------------------------------------
-// Software keeps every completion ring drained that it consumes
-void service(Env& env) {
-#if defined(SPB_BUILD_OFFLOAD)
-  for (int r = 0; r < kRings; ++r) {
-    Ring& g = env.ring[r];
-    if (g.enabled && g.consume && g.cq_head != g.cq_next) {
-      env.apb.wr(reg::ring(r, SPB_RING_CQ_HEAD), g.cq_next);
-      g.cq_head = g.cq_next;
-    }
-  }
-#else
-  (void)env;
-#endif
-}
-
-void wait_for(Env& env, const std::function<bool()>& done, uint64_t limit, const std::string& what) {
-  const uint64_t start = env.bench.cycle();
-  while (!done()) {
-    if (env.bench.cycle() - start > limit)
-      fail("%s: not seen within %llu cycles", what.c_str(), (unsigned long long)limit);
-    service(env);
-    env.bench.step();
-  }
-}
-
-// Tags are unique within a test
-bool completed(Env& env, int queue, int tag) {
-  for (const auto& d : env.sb.done_log)
-    if (d.queue == queue && d.tag == tag) return true;
-  return false;
-}
-
 // Inline jobs reach the scoreboard when their header beat is accepted
 Expected& accepted_job(Env& env, int queue, int tag) {
   wait_for(env, [&] { return env.sb.find(queue, tag) != nullptr || completed(env, queue, tag); }, kWaitLimit,

@@ -9,6 +9,7 @@
 #include "apb_driver.h"
 #include "env.h"
 #include "regmap.h"
+#include "test_steps.h"
 #include "tests.h"
 #if defined(SPB_BUILD_OFFLOAD)
 #include "axi_mem.h"
@@ -32,36 +33,6 @@ constexpr int kStreamBeatLlrs = 8;
 // -----------------------------------------------------------------------------
 // Helpers
 // -----------------------------------------------------------------------------
-void service(Env& env) {
-#if defined(SPB_BUILD_OFFLOAD)
-  for (int r = 0; r < kRings; ++r) {
-    Ring& g = env.ring[r];
-    if (g.enabled && g.consume && g.cq_head != g.cq_next) {
-      env.apb.wr(reg::ring(r, SPB_RING_CQ_HEAD), g.cq_next);
-      g.cq_head = g.cq_next;
-    }
-  }
-#else
-  (void)env;
-#endif
-}
-
-void wait_for(Env& env, const std::function<bool()>& done, uint64_t limit, const std::string& what) {
-  const uint64_t start = env.bench.cycle();
-  while (!done()) {
-    if (env.bench.cycle() - start > limit)
-      fail("%s: not seen within %llu cycles", what.c_str(), (unsigned long long)limit);
-    service(env);
-    env.bench.step();
-  }
-}
-
-bool completed(Env& env, int queue, int tag) {
-  for (const auto& d : env.sb.done_log)
-    if (d.queue == queue && d.tag == tag) return true;
-  return false;
-}
-
 void wait_done(Env& env, int queue, int tag, const std::string& what) {
   wait_for(env, [&] { return completed(env, queue, tag); }, kWaitLimit, what);
 }
