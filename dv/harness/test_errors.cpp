@@ -32,15 +32,6 @@ constexpr uint64_t kQuietCycles = 2000;
 // -----------------------------------------------------------------------------
 // Helpers
 // -----------------------------------------------------------------------------
-// Inline jobs reach the scoreboard when their header beat is accepted
-Expected& accepted_job(Env& env, int queue, int tag) {
-  wait_for(env, [&] { return env.sb.find(queue, tag) != nullptr || completed(env, queue, tag); }, kWaitLimit,
-           strf("acceptance of job tag 0x%04x", tag));
-  Expected* e = env.sb.find(queue, tag);
-  if (!e) fail("harness: job tag 0x%04x completed before its expected result was looked at", tag);
-  return *e;
-}
-
 // The job's record or packet is expected with an abort status
 void expect_abort(Env& env, int queue, int tag, int cause) {
   Expected* e = env.sb.find(queue, tag);

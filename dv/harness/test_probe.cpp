@@ -37,15 +37,6 @@ void wait_done(Env& env, int queue, int tag, const std::string& what) {
   wait_for(env, [&] { return completed(env, queue, tag); }, kWaitLimit, what);
 }
 
-// Inline jobs reach the scoreboard with their header beat
-const Expected& accepted_job(Env& env, int queue, int tag) {
-  wait_for(env, [&] { return env.sb.find(queue, tag) != nullptr || completed(env, queue, tag); }, kWaitLimit,
-           strf("acceptance of job tag 0x%04x", tag));
-  const Expected* e = env.sb.find(queue, tag);
-  if (!e) fail("harness: job tag 0x%04x completed before its expected result was looked at", tag);
-  return *e;
-}
-
 // The model's outcome is the one the case is built for
 void expect_model(Env& env, int queue, int tag, int status, int cause, int erased = -1) {
   const Expected& e = accepted_job(env, queue, tag);

@@ -38,4 +38,13 @@ bool completed(Env& env, int queue, int tag) {
   return false;
 }
 
+Expected& accepted_job(Env& env, int queue, int tag) {
+  const uint64_t limit = 200000;
+  wait_for(env, [&] { return env.sb.find(queue, tag) != nullptr || completed(env, queue, tag); }, limit,
+           strf("acceptance of job tag 0x%04x", tag));
+  Expected* e = env.sb.find(queue, tag);
+  if (!e) fail("harness: job tag 0x%04x completed before its expected result was looked at", tag);
+  return *e;
+}
+
 }  // namespace tb

@@ -20,4 +20,8 @@ void wait_for(Env& env, const std::function<bool()>& done, uint64_t limit, const
 // Tags are unique within a test
 bool completed(Env& env, int queue, int tag);
 
+// Expected result of a job, waited for until it is accepted. Inline jobs reach
+// the scoreboard when their header beat is accepted.
+Expected& accepted_job(Env& env, int queue, int tag);
+
 }  // namespace tb
