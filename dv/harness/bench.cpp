@@ -141,6 +141,18 @@ void Bench::release_reset() {
   top_->eval();
 }
 
+void Bench::random_traffic() {
+  apb().set_max_gap(range(0, 3));
+#if defined(SPB_BUILD_OFFLOAD)
+  mem().traffic.valid_gap = range(0, 30);
+  mem().traffic.ready_stall = range(0, 30);
+  mem().max_latency = range(0, 20);
+#else
+  source().traffic.valid_gap = range(0, 30);
+  sink().traffic.ready_stall = range(0, 30);
+#endif
+}
+
 void Bench::reset(int low_cycles) {
   assert_reset();
   step(low_cycles);

@@ -110,6 +110,9 @@ class Bench {
   bool first_cycle_out_of_reset() const { return rst_n_ && edges_since_release_ == kSyncEdges; }
   bool second_cycle_out_of_reset() const { return rst_n_ && edges_since_release_ == kSyncEdges + 1; }
 
+  // Random APB gaps and memory or stream stalls
+  void random_traffic();
+
   // Agents and monitors in sample order
   void add_agent(Agent* agent) { agents_.push_back(agent); }
   void add_monitor(std::function<void()> monitor) { monitors_.push_back(std::move(monitor)); }

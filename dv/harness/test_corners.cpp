@@ -52,15 +52,7 @@ void wait_for(Env& env, Cond cond, uint64_t limit, const std::string& what) {
 
 void start(Bench& bench, Env& env) {
   bench.reset(bench.range(2, 10));
-  bench.apb().set_max_gap(bench.range(0, 3));
-#if defined(SPB_BUILD_OFFLOAD)
-  bench.mem().traffic.valid_gap = bench.range(0, 30);
-  bench.mem().traffic.ready_stall = bench.range(0, 30);
-  bench.mem().max_latency = bench.range(0, 20);
-#else
-  bench.source().traffic.valid_gap = bench.range(0, 30);
-  bench.sink().traffic.ready_stall = bench.range(0, 30);
-#endif
+  bench.random_traffic();
   (void)env;
 }
 

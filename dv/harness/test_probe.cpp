@@ -90,18 +90,6 @@ spb::Job resized(spb::Job job, int length, Bench& bench) {
   return job;
 }
 
-void shape(Bench& bench) {
-  bench.apb().set_max_gap(bench.range(0, 3));
-#if defined(SPB_BUILD_OFFLOAD)
-  bench.mem().traffic.valid_gap = bench.range(0, 30);
-  bench.mem().traffic.ready_stall = bench.range(0, 30);
-  bench.mem().max_latency = bench.range(0, 20);
-#else
-  bench.source().traffic.valid_gap = bench.range(0, 30);
-  bench.sink().traffic.ready_stall = bench.range(0, 30);
-#endif
-}
-
 uint32_t irq_status(Env& env) { return env.apb.rd(SPB_IRQ_STATUS); }
 
 }  // namespace
@@ -112,7 +100,7 @@ uint32_t irq_status(Env& env) { return env.apb.rd(SPB_IRQ_STATUS); }
 SPB_TEST(probe_precedence, 1500000) {
   Env env(bench);
   bench.reset(bench.range(2, 6));
-  shape(bench);
+  bench.random_traffic();
   const spb::Profile& good = case_profile("small64");
 
   // Good, bad (and not encodable), never committed, good but not encodable
@@ -268,7 +256,7 @@ SPB_TEST(probe_precedence, 1500000) {
 SPB_TEST(probe_harq_identity, 1500000) {
   Env env(bench);
   bench.reset(bench.range(2, 6));
-  shape(bench);
+  bench.random_traffic();
   const spb::Profile& small = case_profile("small64");
   const spb::Profile& other = case_profile("small256");
   const int slot_a = 0;
@@ -319,7 +307,7 @@ SPB_TEST(probe_harq_identity, 1500000) {
 SPB_TEST(probe_abort_noop, 2000000) {
   Env env(bench);
   bench.reset(bench.range(2, 6));
-  shape(bench);
+  bench.random_traffic();
   const spb::Profile& small = case_profile("small64");
   const spb::Profile& longp = case_profile("testcode");
   env.load(kGoodSlot, small);
@@ -424,7 +412,7 @@ SPB_TEST(probe_abort_noop, 2000000) {
 SPB_TEST(probe_enable, 1500000) {
   Env env(bench);
   bench.reset(bench.range(2, 6));
-  shape(bench);
+  bench.random_traffic();
   auto& source = bench.source();
   const spb::Profile& small = case_profile("small64");
   const spb::Profile& longp = case_profile("testcode");
@@ -469,7 +457,7 @@ SPB_TEST(probe_enable, 1500000) {
 SPB_TEST(probe_ring_sizes, 1500000) {
   Env env(bench);
   bench.reset(bench.range(2, 6));
-  shape(bench);
+  bench.random_traffic();
   const spb::Profile& small = case_profile("small64");
   env.load(kGoodSlot, small);
   env.clear_w1c();
@@ -507,7 +495,7 @@ SPB_TEST(probe_ring_sizes, 1500000) {
 SPB_TEST(probe_long_input, 2000000) {
   Env env(bench);
   bench.reset(bench.range(2, 6));
-  shape(bench);
+  bench.random_traffic();
   const spb::Profile& small = case_profile("small64");
   env.load(kGoodSlot, small);
   env.clear_w1c();
@@ -575,7 +563,7 @@ SPB_TEST(probe_long_input, 2000000) {
 SPB_TEST(probe_encode_reference, 1500000) {
   Env env(bench);
   bench.reset(bench.range(2, 6));
-  shape(bench);
+  bench.random_traffic();
   auto& mem = bench.mem();
   const spb::Profile& small = case_profile("small64");
   spb::Profile next = small;
@@ -686,7 +674,7 @@ SPB_TEST(probe_encode_reference, 1500000) {
 SPB_TEST(probe_harq_full_size, 3000000) {
   Env env(bench);
   bench.reset(bench.range(2, 6));
-  shape(bench);
+  bench.random_traffic();
   const spb::Profile& full = case_profile("gf256_n512");
   const spb::Profile& small = case_profile("small64");
   if (full.n * full.m != 4096) fail("harness: gf256_n512 does not fill a HARQ buffer");
