@@ -208,36 +208,55 @@ e2e_large_frames_offload and e2e_large_frames_inline stay in make test at full l
 With the moves above, the Inline one is the only top-level test of the Inline build that
 decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
 
-The step times of `.ci/run` below are estimates. A clean-clone run of this release on
-8 cores shared with make synth of both tops and three layouts measured lint 68 s, elab
-391 s, make test 2,962 s and 3,852 s in all (Measured Results), so the estimates for
-free cores are unconfirmed. The test step was estimated by replaying make test's scheduling (build
-slots, workers and the longest-first order of dv/scripts/run_tests.py) over the seconds
-of dv/tests/test_seconds.txt, with the cores shared evenly between running jobs. The
-builds were measured in CPU time (user and system, with GNU time around the make rule
-of each model) on a machine loaded far beyond its 8 cores. spb_offload with coverage
-took 911 s, a figure also used for the other three top models, and the 22 unit
-testbench models took 2,589 s together (dec_core 818 s, fb_unit 391 s). A test without
-a line in test_seconds.txt is counted at the seconds of the same test on the coverage
-build (the topm tests), of throughput_testcode_offload (the other two throughput tests
-of the Offload top) or at the median. The other steps are scaled from the last clean run
-(lint 131 s, elab 399 s, formal 326 s, mutants 371 s, mutant proofs 315 s) and from the
-CPU time of make lint on this tree (162 s). Package installation is left out.
+A clean-clone run of `.ci/run` on this release took 3,237 s on 8 cores (Measured
+Results), while two of the cores ran the 10,000-frame soak of both builds for the whole
+run and layouts ran at low priority beside it. It was not repeated on free cores or on
+2 cores. The 2-core figures below are estimates from replaying make test's scheduling
+(build slots, workers and the longest-first order of dv/scripts/run_tests.py) over the
+seconds of dv/tests/test_seconds.txt, with the cores shared evenly between running jobs
+and a build using at most 1.6 cores. The builds were measured in CPU time (user and
+system, with GNU time around the make rule of each model) on a loaded machine:
+spb_offload on the RAM macro models with coverage took 946 s, a figure also used for
+spb_inline, the decoder-core testbench 458 s, and the other 21 unit testbench models
+are counted at 1,771 s together. The test seconds are those recorded before the
+throughput and feature tests were shortened, so the replay is high by about half of
+the 1,000 s those changes saved. The other 2-core steps are scaled from an earlier
+clean run. Package installation is left out.
 
-| Step | 8 cores, 8 test workers (estimate) | 2 cores, 2 test workers (estimate) |
+| Step | 8 cores, clean clone, two cores on the soak (measured) | 2 cores, 2 test workers (estimate) |
 | --- | --- | --- |
-| lint | 70 s | 90 s |
-| elab | 200 s | 220 s |
-| test | 1,600 s | 6,400 s |
-| coverage | 7 s | 7 s |
-| formal, mutants and mutant proofs side by side | 460 s | 1,700 s |
-| total | 2,337 s (39 min) | 8,417 s (140 min) |
+| lint | 78 s | 90 s |
+| elab | 335 s | 220 s |
+| test | 2,380 s | 5,115 s |
+| coverage | 8 s | 7 s |
+| formal, mutants and mutant proofs | 429 s side by side | 1,700 s in two lanes |
+| total | 3,237 s (54 min) | 7,132 s (119 min) |
 
-Neither aim of the requirements and CI is met by these estimates (half an hour on 8
-cores, 100 minutes on 2). The test step is bound by CPU time: about 6,200 s to build
-the models, 3,644 s of it for the four tops, and about 6,300 s to run the tests. The
-same replay with the earlier build figures (877 s per top model, and 250 s per unit
-testbench and 1,000 s for fb_unit at -O2) gives 2,040 s and 8,156 s for the test step.
+Neither aim of the requirements and CI is met (half an hour on 8 cores, 100 minutes on
+2). The test step is bound by CPU time: in the clean-clone run the two top models took
+877 s and 860 s to build, the decoder-core testbench 714 s and the FB unit testbench
+542 s, and the longest tests were code_switch_random_offload (689 s), the four short
+soaks (424 to 641 s), reset_cut_first_access on both tops (about 340 s each) and
+status_idle_fetch_offload (339 s), all on the loaded machine. The table below gives the
+models and tests measured before and after the single macro-model build of each top
+and the shared FB unit of the decoder-core testbench, in CPU seconds, each pair under
+the same conditions.
+
+| Model or test | Before | After |
+| --- | --- | --- |
+| spb_offload build, coverage | 866 s (register arrays) | 946 s (RAM macro models) |
+| Decoder-core testbench build | 765 s (FB units flat) | 458 s (FB unit shared) |
+| e2e_testcode_offload | 40.0 to 41.3 s | 21.2 to 28.0 s |
+| e2e_small64_offload | 18.2 s | 13.7 s |
+| dec_core_r5 | 35.9 s | 14.3 s |
+| dec_core_code_switch | 72.8 s | 39.7 s |
+
+A mutant copy builds only the model of its row's test, without coverage. It cannot take
+the test step's model, because Verilator writes every generated file anew, with a new
+time stamp where the text is the same, and the test step's model carries coverage. One
+mutant (M001, the profile manager testbench at -O1) took 68 s of CPU time for its copy,
+build and test, and the 24 simulated rows take about 2,360 s of CPU time, about 1,000 s
+of it for the three FB unit rows.
 The unit testbenches compile at -O1 with their construction code at -O0, as the tops
 do, because -O2 costs far more to build and gains little or nothing in the tests. The
 table below gives three models measured both ways and one long test of each, in CPU
@@ -298,10 +317,10 @@ named.
 | First access after a reset that cut traffic (reads waiting for data, writes waiting for responses, a W beat offered, a burst or an output packet in mid-transfer, a random point) | pass on both builds: APB completes in the second cycle without wait states, the Inline header beat is taken in the second cycle and ends as BAD_PROFILE, Offload keeps RREADY and BREADY high and issues nothing before the next doorbell | make test (reset_cut_first_access_offload, reset_cut_first_access_inline) |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
-| Formal proofs (22 checks) | reference counts, validation, per-ring completion order, sorter output (also over GF(256) with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26 (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 128 data beats, bound reached at 32), an Inline job issued within 53 with bursts and rate-recovery outputs of up to 16 beats (k-induction depth 2; 11 at two beats, 10 reached); encoder scans at least 5 cycles apart (depth 2). 700 s wall with FORMAL_JOBS=2 on 8 cores shared with layouts | make formal |
+| Formal proofs (22 checks) | reference counts, validation, per-ring completion order, sorter output (also over GF(256) with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26 (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 128 data beats, bound reached at 32), an Inline job issued within 53 with bursts and rate-recovery outputs of up to 16 beats (k-induction depth 2; 11 at two beats, 10 reached); encoder scans at least 5 cycles apart (depth 2). 429 s wall with FORMAL_JOBS=2 in the clean-clone run | make formal |
 | Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M028, M030 and M012 left the table as lines gone, and M036, M037 and M038 were drawn for them and run alone (mutants.py run --ids) before CI; the miter of M010 follows the VN engine's lookup stage and was proved again (prove.py M010) | .ci/run (mutants.py run, prove.py) |
-| Line and branch coverage of rtl/ | 99.5% of line points (1,503 of 1,511) and 99.2% of branch points (2,245 of 2,264) after the listed exclusions; 154 of 155 cover points hit, the full VN order queue listed as a known miss | make coverage |
-| CI steps, clean clone, 8 cores shared with make synth of both tops and three layouts for most of the run | lint 68 s, elab 391 s (both builds side by side), test 2,962 s (231 passed, 4 known, 2 failed: model_selftest and model_vs_galois ran past their 120 s and 300 s limits under the extra load and pass alone on the same tree in 27 s and 140 s), coverage 6 s, mutant table 0 s, then side by side formal 399 s (22 checks, two at a time), mutants 383 s (24 rows killed, 6 equivalent rows not simulated) and mutant proofs 417 s (6 proved); 3,852 s in all | .ci/run |
+| Line and branch coverage of rtl/ | 99.5% of line points (1,505 of 1,513) and 99.2% of branch points (2,249 of 2,268) after the listed exclusions; 154 of 155 cover points hit, the full VN order queue listed as a known miss | make coverage |
+| CI steps, clean clone, 8 cores, two of them running the 10,000-frame soak of both builds and layouts running at low priority | lint 78 s, elab 335 s (both builds side by side), test 2,380 s (240 passed, 4 known, 0 failed), coverage 8 s, mutant table 0 s, then side by side formal 429 s (22 checks, two at a time), mutants 425 s (24 rows killed, 6 equivalent rows not simulated) and mutant proofs 338 s (6 proved); 3,237 s in all | .ci/run |
 
 The decoder core and the tops decode the test code at the same rate. In every
 throughput run a frame takes about 6,580 cycles from its first to its last edge at the
@@ -568,7 +587,6 @@ with their failure messages and do not fail `make test`.
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
 | Formal bounds at small settings | The progress bounds count only cycles in which the environment offers what the unit waits on, so they bound a unit's own delay, not how long its neighbours stall. The Inline issue bound is a complete k-induction proof at JOB_DEPTH = 2 with bursts and rate-recovery outputs of at most 16 beats, where it is 53 counted cycles. The induction slows as bursts grow (32 beats took about 119 s, 64 beats did not finish in 300 s), so bursts of full length are not proved, and its checker keeps the issue bound for windows with every port ready. Its rate-recovery and burst-buffer rules are written from the ports. The output packet bound is proved for every bit count of the result port. The sorter saturation proof runs at n_m = 8 over GF(256). |
-| CI over its aims | The replay of the recorded test seconds over the measured build times gives about 39 minutes for the whole run on 8 free cores and 140 minutes on 2 (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. The clean-clone run of this release took 3,852 s on 8 cores that it shared with make synth and three layouts. make test is bound by CPU time: the four top models take about 900 s of CPU time each to build, and the top-level tests run at a few hundred cycles per second. About half of the simulator's CPU time goes to the check engines of the eight FB units, which are evaluated in every cycle, idle or not (perf on reg_reset_values_offload and e2e_testcode_offload). Not done yet: building the tops once with the RAM macro models and coverage (two top builds less, a test step of about 1,370 s on 8 cores and 5,490 s on 2 in the same replay), sharing the FB unit model between the builds, and shorter feature tests in make test. |
+| CI over its aims | The clean-clone run of this release took 3,237 s on 8 cores, two of which ran the soak (make test 2,380 s), and the replay for 2 cores gives about 119 minutes (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. make test is bound by CPU time: the two top models take about 950 s of CPU time each to build, and the top-level tests run at a few hundred cycles per second. About half of the simulator's CPU time goes to the check engines of the eight FB units, which are evaluated in every cycle, idle or not (perf on throughput_testcode_offload: FB units 48%, VN units 20%, harness and model under 1%). Not done yet: sharing the FB unit model between the two tops, shorter short soaks (their profile loading takes most of their cycles), shorter reset_cut_first_access and status_idle_fetch tests, and a measurement on 2 cores. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
-| Wall-clock limits of the model tests | model_selftest (120 s) and model_vs_galois (300 s) ran past their limits in the clean-clone run of this release, which shared the machine with make synth and three layouts; on the same tree they take 27 s and 140 s alone on a loaded machine, and 36 s and 64 s in dv/tests/test_seconds.txt. A machine with fewer cores may need longer limits. |
-| Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers, the environment of the two completion-queue proofs, the read and write round-robin picks of spb_dma, the port list of spb_offload_seq with that of spb_offload_stream, and the port list of spb_profile_mgr with that of spb_prof_ctl, which each passes through. |
+| Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers, the environment of the two completion-queue proofs, the read and write round-robin picks of spb_dma, the port list of spb_offload_seq with that of spb_offload_stream, the port list of spb_profile_mgr with that of spb_prof_ctl, which each passes through, and the set-up lines of the probe tests. |
