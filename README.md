@@ -373,7 +373,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_former_lane | 8,339 | 1,210 | +1,027 | routed: +636 setup, +21 hold, 0 DRC |
 | spb_sym_former | 119,248 | 16,809 | +999 | not run |
 | spb_gf_perm | 8,293 | 1,172 | +682 | routed on the RTL before the package GF multiply (9,872 cells, 1,319 um2: setup +332 (slow) and +740 (fast), hold +20 (slow) and +47 (fast), 0 DRC) |
-| spb_vn_engine | 17,859 | 2,493 | +832 (register to register +1,288) | not run on this RTL; the RTL before the registered compare global-routes with no overflow on any layer (M2 34%, M3 34% used) and had 2,899 violations at 90% of the first detailed-routing pass when stopped after 80 minutes |
+| spb_vn_engine | 17,859 | 2,493 | +832 (register to register +1,288) | stopped by the 3-hour layout limit in the second pass of detailed routing (6,293 violations after the first), while it ran at low priority beside the soak and CI; the RTL before the registered compare global-routes with no overflow on any layer (M2 34%, M3 34% used) |
 | spb_vn_chain | 6,877 | 890 | +660 (register to register +1,640) | not run |
 | spb_vn_merge | 7,367 | 1,026 | +446 (register to register +1,354) | not run |
 | spb_vn_unit | 102,152 before the leaf modules, not re-run; glue with its sub-units as black boxes 27 cells, 2.6 um2 | 14,125 | +622 | not run |
@@ -386,7 +386,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_layer_issue (LANE_DEPTH=2, SYN_REDUCED=1 make synth) | 30,722 | 4,268 | +254 (register to register +1,322) | not run |
 | spb_edge_fetch | 21,919 | 3,068 | +910 | not run |
 | spb_c2v_write | 27,540 | 3,640 | +404 | not run |
-| spb_former_write | 1,545 | 2 fakeregfile_128x64 in macros | +410 | routed, 3,235 cells, 292 um2 + 4 macros: setup +86 (slow) and +501 (fast), hold +84 (slow) and +21 (fast), 0 DRC |
+| spb_former_write | 1,545 | 2 fakeregfile_128x64 in macros | +410 | routed with this release's constraint, 3,238 cells, 292.5 um2 + 4 macros, 0 DRC: setup +57 (slow, port to port from chan_frame to mem_wr_addr) and +450 (fast), hold +80 (slow) and -2.0 (fast, at a macro write data input), so it fails timing_ok; earlier constraint: +86 and +501 setup, +84 and +21 hold |
 | spb_dec_buf | 6,426 | 670 + 2,247 in macros (8 fakeregfile_128x64) | +1,053 | not run |
 | spb_frame_table | 10,867 | 1,535 | +764 | not run |
 | spb_page_alloc | 861 | 131 | +701 | not run |
@@ -397,14 +397,14 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_prof_etab (COPIES=4, SYN_REDUCED=1 make synth) | 14,390 | 1,531 + 22,344 in macros (8 fakeram7_256x256) | +360 | not run |
 | spb_prof_validate | 12,274 | 1,677 + 2,739 in macros | +742 | not run |
 | spb_prof_scan | 7,933 | 1,101 + 1,685 in macros | +444 | not run |
-| spb_regs | 1,006 | 146 | +560 | routed: +421 setup, +11 hold, 0 DRC |
+| spb_regs | 1,006 | 146 | +560 | routed with this release's constraint, 1,331 cells, 171.5 um2: setup +353 (slow) and +588 (fast), hold +70 (slow) and +20 (fast), 0 DRC |
 | spb_dma | 23,289 | 3,187 + 2,013 in macros | +501 | routed, 24,436 cells, 3,355 um2 + 8 macros: setup +391 (slow) and +698 (fast), hold +68 (slow) and +12 (fast), 0 DRC |
 | spb_ring_fe | 31,982 | 4,166 | +129 | not run |
 | spb_burst_fe | 6,259 | 935 + 1,445 in macros | +542 | not run |
 | spb_encoder | 100,524 | 13,420 + 7,885 in macros | +842 | not run |
 | spb_enc_info | 4,437 | 592 | +1,080 | not run |
 | spb_enc_out | 25,938 | 3,560 | +778 | not run |
-| spb_enc_pack | 1,439 | 233 | +1,214 | routed, 1,535 cells, 243 um2: setup +890 (slow) and +1,207 (fast), hold +79 (slow) and +36 (fast), 0 DRC |
+| spb_enc_pack | 1,439 | 233 | +1,214 | routed with this release's constraint, 1,535 cells, 243.2 um2: setup +942 (slow) and +1,188 (fast), hold +58 (slow) and +16 (fast), 0 DRC |
 | spb_enc_scan | 10,465 | 1,459 + 1 macro | +710 | not run |
 | spb_enc_solve | 32,334 | 4,218 + 4 macros | +730 | placed, clock tree and global route done in 2 h 5 min; stopped at pin access of detailed routing after 2 h 18 min |
 | spb_gf_tables | 20,948 | 3,082 | +672 | not run |
@@ -417,7 +417,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_offload_seq | 10,176 | 1,396 | +502 | not run |
 | spb_inline_seq | 3,854 | 526 | +502 | not run |
 | spb_layer_admit | 156 (was 211 with 896 pins) | 18.9 | +746 (22 pins) | routed with this release's constraint, 174 cells, 19.6 um2: setup +595 (slow) and +699 (fast), hold +80 (slow) and +27 (fast), 0 DRC |
-| spb_syndrome | 1,044 | 138 | +640 | routed, 1,056 cells, 138 um2: setup +595 (slow) and +731 (fast), hold +79 (slow) and +48 (fast), 0 DRC |
+| spb_syndrome | 1,044 | 138 | +640 | routed with this release's constraint, 931 cells, 124.2 um2: setup +501 (slow) and +656 (fast), hold +67 (slow) and +27 (fast), 0 DRC |
 | spb_core_ram_fifo (8 bits, depth 8; in the tops as spb_decision_queue) | 591 | 83 | +1,147 | routed, 610 cells, 84 um2: setup +1,088 (slow) and +1,297 (fast), hold +102 (slow) and +49 (fast), 0 DRC |
 | spb_core_fifo | 217 | 31 | +1,182 | not run |
 | spb_core_fork | 14 | 1.8 | +772 | routed with this release's constraint, 25 cells, 2.6 um2: setup +644 (slow) and +717 (fast), hold +70 (slow) and +21 (fast), 0 DRC |
@@ -427,11 +427,13 @@ The unit rows of spb_layer_sched, spb_c2v_write, spb_frame_table, spb_page_alloc
 spb_msg_mem were synthesized from this release's RTL (the per-frame page table), the
 encoder and the other sub-units without an earlier figure on the RTL before it, which
 they do not contain, and the others before the page table and earlier changes that
-reach them only through package widths. The layouts of spb_dma, spb_dec_hold,
-spb_core_fork, spb_syndrome, spb_core_ram_fifo, spb_enc_pack and spb_former_write ran
-with the port constraint of this release, those of spb_former_lane,
-spb_regs, spb_gf_perm and spb_fb_pick with the earlier one (port delays from the ideal
-clock edge), spb_gf_perm and spb_fb_pick also before the package change to eight frames.
+reach them only through package widths. The layouts of spb_regs, spb_syndrome,
+spb_enc_pack, spb_former_write, spb_core_fork, spb_layer_admit and spb_dec_hold ran on
+this release's RTL with this release's constraint (clock uncertainty, input drive and
+output load), those of spb_dma and spb_core_ram_fifo with this release's port reference
+but before the uncertainty, drive and load, and those of spb_former_lane, spb_gf_perm
+and spb_fb_pick with the earlier constraint (port delays from the ideal clock edge),
+spb_gf_perm and spb_fb_pick also before the package change to eight frames.
 
 `make xcheck` starts every flop and every input that is not held (dv/netlist/units.txt)
 at X in Icarus, with the platform's ASAP7 cell models, and checks that every listed
@@ -577,9 +579,9 @@ with their failure messages and do not fail `make test`.
 | Soak of 10,000 frames on this release's RTL not run | 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release (make soak SOAK_FRAMES=1000, 2,576 s Offload and 2,773 s Inline on a heavily loaded machine). 10,000 frames take about 6.3 and 7.2 million cycles, estimated at 2.5 to 3 hours per build on a free core, so the default SOAK_TIMEOUT of 14,400 s is enough only on a lightly loaded machine. In the Inline run no commit under traffic had six or more pages. |
 | Short soak tests over their time aim | soak_inline (100 frames, 138,000 cycles) and soak_bad_offload (100 frames, 132,840 cycles) are estimated at about three minutes each on an idle machine, because loading the multi-page profiles before the traffic takes most of their cycles. |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
-| Layout of most units not run | make pnr over the whole of syn/units.txt has not finished. With this release's constraint (clock uncertainty, input drive and output load), spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>). spb_enc_solve reached detailed routing after 2 h 5 min and was stopped at 2 h 18 min. spb_vn_engine (RTL before its registered compare) had 2,899 violations at 90% of its first detailed-routing pass after 80 minutes and was stopped, and spb_decision on this release's RTL global-routed with no overflow (M2 34%, M3 28% used) and was stopped at pin access. Both global routes show no overflow on any layer, so their open detailed routing is local (pin access or density) rather than congestion from the RTL; the compares were registered anyway. The other layouts of the unit table (spb_dma, spb_syndrome, spb_core_ram_fifo, spb_enc_pack, spb_former_write, spb_former_lane, spb_regs, spb_gf_perm, spb_fb_pick) ran before the uncertainty, drive and load, and none of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2) or the reduced spb_msg_mem has been laid out. The glue of a split unit is not laid out: spb_vn_unit keeps 27 cells and spb_profile_mgr 276 beside their leaf modules, and the glue of the other split units was not measured. |
+| Layout of most units not run | make pnr over the whole of syn/units.txt has not run. On this release's RTL with its constraint (clock uncertainty, input drive and output load), spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>). spb_former_write routed with no DRC but misses hold at the fast corner by 2.0 ps at a macro write data input, because the flow repairs hold only to zero (first attempt; a hold margin in syn/config.mk was not tried). spb_vn_engine was stopped by the 3-hour layout limit in the second pass of detailed routing (6,293 violations after the first) while it ran at low priority beside other jobs, and spb_decision and spb_harq_ctl were stopped partway when the runs ended; earlier, spb_enc_solve reached detailed routing after 2 h 5 min and was stopped, and the global routes of spb_vn_engine and spb_decision showed no overflow on any layer. The other layouts of the unit table ran before this release's constraint, and none of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2) or the reduced spb_msg_mem has been laid out. The glue of a split unit is not laid out: spb_sym_former keeps 11,750 cells, spb_dec_core 7,206, spb_fb_unit 3,951 and spb_layer_sched 3,120 outside their sub-units, and the other split units 1,122 or fewer (Implementation). |
 | Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops; register to register +1,273). The layout buffers the reset. |
-| Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma) and +14 ps (spb_dec_hold), because the flow repairs hold to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
+| Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma), +3.1 ps (spb_dec_hold) and -2.0 ps (spb_former_write, which fails), because the flow repairs hold only to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
 | Netlist simulation of the tops | make netlist_top runs one short test per top (e2e_small64_inline, e2e_small64_offload) without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it. Whether the block libraries start from the harness's random state was not checked. The whole tops were not started from X, because Icarus would need about 42 GB (Inline) and 44 GB (Offload), estimated from the memory per cell of the top checks and not measured. make xcheck starts each top's glue and single blocks from X, with the lane blocks as stand-ins checked alone. spb_job_router (core_job_ready), spb_profile_mgr and spb_ctrl (et_req_ready, et_rsp_valid) and spb_layer_sched (c2v_ready, fdone_ready) fail make xcheck alone, because each ready follows the request fields while no request is made. The tops' control outputs stay known. The held inputs of make xcheck (valids, readies, strobes and register levels, which the Interface Specification requires to be known) stay at zero, and every other input is driven from X. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted. The control and held port lists of dv/netlist/units.txt are written by hand. |
 | Read data of the RAM wrappers is not held with macros (ram_macros_hold) | The wrappers promise read data only in the cycle after the read (Microarchitecture, Section 4); the register arrays hold it, the macro models do not. The top-level tests on the macro models pass. |
