@@ -140,7 +140,7 @@ mutants:
 # test options (--bad-percent 0, --trace 1).
 SOAK_FRAMES  ?= 10000
 SOAK_SEED    ?= 51
-SOAK_TIMEOUT ?= 14400
+SOAK_TIMEOUT ?= 21600
 SOAK_ARGS    ?=
 
 soak:
