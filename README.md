@@ -314,7 +314,7 @@ named.
 | FB unit message store per lane, before and after slot addressing | before: 6,430 cells, 841 um2 + 11,236 um2 in 40 fakeregfile_128x64; after: 8,754 cells, 1,145 um2 + 4,682 um2 in 20 fakeregfile_64x64 (8 lanes: 320 macros and 89,886 um2 before, 160 macros and 37,453 um2 after) | make synth UNIT=spb_fb_store |
 | Software abort while a job's output writes wait for their responses (four rounds, at the output AW and up to 300 cycles after it) | every round completes ABORTED with cause SW_ABORT after the held response, and the retransmission combines with the job's buffer | make test (abort_wb_data_offload) |
 | Former staging, test code / GF(256) N = 512 n_m = 32 | 573 / 2,141 cycles, 544 / 2,112 back to back | make test (sym_former_staging) |
-| Reconfiguration soak, random commits every 20 to 80 frames with bad-profile commits, codes of one to twelve message pages, Offload jobs on four rings with changing priorities (target 10,000 frames, none lost, duplicated or mismatched; at least half of the commits with a frame in flight) | 1,000 frames per build passed on the RTL before the decoder-core and job-path changes of this release: Offload 634,150 cycles, 21 commits (1 bad, 5 over a held job), 20 with frames in flight besides a held job, 6 of two to twelve pages; Inline 724,311 cycles, 22 commits (2 bad, 4 over a held job), all with frames in flight, 2 of two to five pages; every converged frame and encoder output satisfies H. The short soaks of make test pass on this RTL | make soak (SOAK_FRAMES=1000; 10,000 by default) |
+| Reconfiguration soak, random commits every 20 to 80 frames with bad-profile commits, codes of one to twelve message pages, Offload jobs on four rings with changing priorities (target 10,000 frames, none lost, duplicated or mismatched; at least half of the commits with a frame in flight) | 1,000 frames per build passed on the RTL before the decoder-core and job-path changes of this release: Offload 634,150 cycles, 21 commits (1 bad, 5 over a held job), 20 with frames in flight besides a held job, 6 of two to twelve pages; Inline 724,311 cycles, 22 commits (2 bad, 4 over a held job), all with frames in flight, 2 of two to five pages; every converged frame and encoder output satisfies H. On this release's RTL the short soaks of make test pass, and a 10,000-frame run was stopped without a failure at 8,000 frames (Offload) and 7,000 (Inline) | make soak (SOAK_FRAMES=1000; 10,000 by default, stopped) |
 | First access after a reset that cut traffic (reads waiting for data, writes waiting for responses, a W beat offered, a burst or an output packet in mid-transfer, a random point) | pass on both builds: APB completes in the second cycle without wait states, the Inline header beat is taken in the second cycle and ends as BAD_PROFILE, Offload keeps RREADY and BREADY high and issues nothing before the next doorbell | make test (reset_cut_first_access_offload, reset_cut_first_access_inline) |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
@@ -577,7 +577,7 @@ with their failure messages and do not fail `make test`.
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
 | Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,319.2 cycles per codeword at the Offload top over 20 frames (make measure, throughput_testcode_offload) gives 111.1 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
 | Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 641.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
-| Soak of 10,000 frames on this release's RTL not run | 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release (make soak SOAK_FRAMES=1000, 2,576 s Offload and 2,773 s Inline on a heavily loaded machine). 10,000 frames take about 6.3 and 7.2 million cycles, estimated at 2.5 to 3 hours per build on a free core, so the default SOAK_TIMEOUT of 14,400 s is enough only on a lightly loaded machine. In the Inline run no commit under traffic had six or more pages. |
+| Soak of 10,000 frames on this release's RTL not completed | make soak (COVERAGE=0) ran on this release's RTL beside other work and was stopped before its end: the Offload run had completed 8,000 frames (7,027,484 cycles) and the Inline run 7,000 (6,492,555 cycles), each without a lost, duplicated or mismatched frame and without a checker or watchdog failure, after about 3 hours and 55 minutes. Because the run did not end, its count of commits with a frame in flight was not evaluated. At about 20 minutes per 1,000 frames on one core, 10,000 frames take about 3.5 hours per build, so SOAK_TIMEOUT is 21,600 s. Earlier, 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release. In that Inline run no commit under traffic had six or more pages. |
 | Short soak tests over their time aim | soak_inline (100 frames, 138,000 cycles) and soak_bad_offload (100 frames, 132,840 cycles) are estimated at about three minutes each on an idle machine, because loading the multi-page profiles before the traffic takes most of their cycles. |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
 | Layout of most units not run | make pnr over the whole of syn/units.txt has not run. On this release's RTL with its constraint (clock uncertainty, input drive and output load), spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>). spb_former_write routed with no DRC but misses hold at the fast corner by 2.0 ps at a macro write data input, because the flow repairs hold only to zero (first attempt; a hold margin in syn/config.mk was not tried). spb_vn_engine was stopped by the 3-hour layout limit in the second pass of detailed routing (6,293 violations after the first) while it ran at low priority beside other jobs, and spb_decision and spb_harq_ctl were stopped partway when the runs ended; earlier, spb_enc_solve reached detailed routing after 2 h 5 min and was stopped, and the global routes of spb_vn_engine and spb_decision showed no overflow on any layer. The other layouts of the unit table ran before this release's constraint, and none of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2) or the reduced spb_msg_mem has been laid out. The glue of a split unit is not laid out: spb_sym_former keeps 11,750 cells, spb_dec_core 7,206, spb_fb_unit 3,951 and spb_layer_sched 3,120 outside their sub-units, and the other split units 1,122 or fewer (Implementation). |
