@@ -577,7 +577,7 @@ with their failure messages and do not fail `make test`.
 | Accuracy intervals reach past 0.4 dB | With 5,000 frames per point the 95% interval of the gap is 0.268 to 0.435 dB; more frames would resolve it. |
 | Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,319.2 cycles per codeword at the Offload top over 20 frames (make measure, throughput_testcode_offload) gives 111.1 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
 | Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 641.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
-| Soak of 10,000 frames on this release's RTL not completed | make soak (COVERAGE=0) ran on this release's RTL beside other work and was stopped before its end: the Offload run had completed 8,000 frames (7,027,484 cycles) and the Inline run 7,000 (6,492,555 cycles), each without a lost, duplicated or mismatched frame and without a checker or watchdog failure, after about 3 hours and 55 minutes. Because the run did not end, its count of commits with a frame in flight was not evaluated. At about 20 minutes per 1,000 frames on one core, 10,000 frames take about 3.5 hours per build, so SOAK_TIMEOUT is 21,600 s. Earlier, 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release. In that Inline run no commit under traffic had six or more pages. |
+| Soak of 10,000 frames on this release's RTL not completed | make soak (COVERAGE=0) ran on this release's RTL beside other work and was stopped before its end: the Offload run had completed 8,000 frames (7,027,484 cycles) and the Inline run 7,000 (6,492,555 cycles), each without a lost, duplicated or mismatched frame and without a checker or watchdog failure, after about 2 hours and 55 minutes of the long runs. Because the run did not end, its count of commits with a frame in flight was not evaluated. At about 20 minutes per 1,000 frames on one core, 10,000 frames take about 3.5 hours per build, so SOAK_TIMEOUT is 21,600 s. Earlier, 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release. In that Inline run no commit under traffic had six or more pages. |
 | Short soak tests over their time aim | soak_inline (100 frames, 138,000 cycles) and soak_bad_offload (100 frames, 132,840 cycles) are estimated at about three minutes each on an idle machine, because loading the multi-page profiles before the traffic takes most of their cycles. |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
 | Layout of most units not run | make pnr over the whole of syn/units.txt has not run. On this release's RTL with its constraint (clock uncertainty, input drive and output load), spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>). spb_former_write routed with no DRC but misses hold at the fast corner by 2.0 ps at a macro write data input, because the flow repairs hold only to zero (first attempt; a hold margin in syn/config.mk was not tried). spb_vn_engine was stopped by the 3-hour layout limit in the second pass of detailed routing (6,293 violations after the first) while it ran at low priority beside other jobs, and spb_decision and spb_harq_ctl were stopped partway when the runs ended; earlier, spb_enc_solve reached detailed routing after 2 h 5 min and was stopped, and the global routes of spb_vn_engine and spb_decision showed no overflow on any layer. The other layouts of the unit table ran before this release's constraint, and none of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2) or the reduced spb_msg_mem has been laid out. The glue of a split unit is not laid out: spb_sym_former keeps 11,750 cells, spb_dec_core 7,206, spb_fb_unit 3,951 and spb_layer_sched 3,120 outside their sub-units, and the other split units 1,122 or fewer (Implementation). |
