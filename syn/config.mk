@@ -27,7 +27,10 @@ export SYNTH_ARGS         = -noabc
 # attribute in the RTL (the check engine spb_ecn). Their instances stay
 # modules of their own in the synthesized netlist.
 
-# The platform adder map is left out, so adders go through the generic mapping.
+# The platform adder map is left out, so adders go through the generic
+# mapping. The map builds every adder bit from FAx1 and HAxp5, which the
+# library has in one drive strength only, so the resizer could not upsize a
+# carry chain that misses setup. Generic gates come in several sizes.
 export ADDER_MAP_FILE =
 
 # -----------------------------------------------------------------------------
@@ -52,7 +55,19 @@ SPB_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
 export ADDITIONAL_LEFS  = $(foreach macro,$(SPB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(SPB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
+
+# The halo keeps standard cells 2 um clear of every macro edge, so the router
+# has room to reach the macro pins, which lie on the macro edge.
 export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired to 15 ps of slack instead of zero. The flow repairs hold
+# before detailed routing, and the routed parasitics took up to 2 ps back on
+# short paths into macro data pins (spb_former_write missed fast-corner hold by
+# 2.0 ps, and spb_dma and spb_dec_hold passed by 3 to 12 ps).
+export HOLD_SLACK_MARGIN = 15
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement

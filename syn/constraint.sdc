@@ -7,14 +7,16 @@
 set clk_period 2083
 
 # Ports
-# Every port other than the clock sees 30% of the period as its maximum delay
-# and 5% as its minimum delay on inputs (a driving flop's clock to output).
-# Outputs get no minimum delay, so a receiving flop's hold is checked with no
-# credit from the wire.
+# Every port other than the clock sees 30% of the period as its maximum delay.
+# The minimum delays are zero on inputs and outputs alike. An output is
+# checked for hold with no credit from the wire, so it promises only that its
+# data holds until the clock edge, and an input must assume no more than that,
+# or a path between two units would pass hold in each unit and fail between
+# them.
 set input_max  [expr {round(0.30 * $clk_period)}]
-set input_min  [expr {round(0.05 * $clk_period)}]
 set output_max [expr {round(0.30 * $clk_period)}]
 set output_min 0
+set input_min  $output_min
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
