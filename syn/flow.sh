@@ -270,11 +270,18 @@ summarize() {
   cat "$summary"
 }
 
-# Digest of a netlist, without its source line attributes that move with any
-# edit, and of the configuration and constraint
-layout_inputs() {
-  { grep -v '^ *(\* src = .* \*)$' "$1"; cat "$root/syn/config.mk" "$root/syn/constraint.sdc"; } \
+# Digest of the configuration, the constraint, the parameters and the RTL
+# file names. make redoes synthesis when a source file is newer than the
+# netlist, but it does not see these.
+settings_stamp() {
+  { cat "$root/syn/config.mk" "$root/syn/constraint.sdc"; echo "$top_params"; echo "${sources[$1]}"; } \
     | sha256sum | cut -d' ' -f1
+}
+
+# Digest of a netlist, without its source line attributes that move with any
+# edit, and of the settings
+layout_inputs() {
+  { grep -v '^ *(\* src = .* \*)$' "$1"; echo "$2"; } | sha256sum | cut -d' ' -f1
 }
 
 value() {
@@ -289,6 +296,20 @@ for top in "${tops[@]}"; do
   start=$(date +%s)
   echo "$step $top: build folder $work_root/$top, log $log"
 
+  # Stale results
+  # The flow would otherwise reuse every step whose inputs are older than its
+  # result, and a layout made under other settings would be reported as new.
+  settings=$(settings_stamp "$top")
+  stamp_file=$work_root/$top/settings_$variant.txt
+  if [[ $(cat "$stamp_file" 2>/dev/null) != "$settings" ]]; then
+    for kind in results logs objects reports; do
+      rm -rf "$work_root/$top/$kind/asap7/$top/$variant"
+    done
+    rm -f "$work_root/$top/layout_$variant.txt"
+    echo "$step $top: new settings, earlier results of the $variant variant deleted"
+  fi
+  echo "$settings" >"$stamp_file"
+
   flow "$top" "$run_limit" synth || fail "$top: synthesis failed or ran past $run_limit s (see $log)"
   summarize "$top" synth
 
@@ -297,15 +318,21 @@ for top in "${tops[@]}"; do
     if ((cells > layout_cells_max)); then
       fail "$top: $cells cells is past $layout_cells_max, so lay it out at a reduced size or through its sub-units (syn/units.txt)"
     fi
-    # A layout is reused under PNR_REUSE=1 when its netlist, configuration and
-    # constraint are those of the finished layout in the build folder.
+    # A layout is reused under PNR_REUSE=1 when its netlist and settings are
+    # those of the finished layout in the build folder. Otherwise every
+    # layout step is deleted and run again.
     results=$work_root/$top/results/asap7/$top/$variant
-    inputs=$(layout_inputs "$results/1_2_yosys.v")
+    layout_file=$work_root/$top/layout_$variant.txt
+    inputs=$(layout_inputs "$results/1_2_yosys.v" "$settings")
     if [[ ${PNR_REUSE:-0} == 1 && -f $results/6_final.odb \
-      && $(cat "$work_root/$top/layout_inputs.txt" 2>/dev/null) == "$inputs" ]]; then
-      echo "$step $top: netlist, configuration and constraint unchanged, layout reused"
+      && $(cat "$layout_file" 2>/dev/null) == "$inputs" ]]; then
+      echo "$step $top: netlist and settings unchanged, layout reused"
     else
-      rm -f "$work_root/$top/layout_inputs.txt"
+      rm -f "$layout_file"
+      for kind in results logs reports; do
+        rm -rf "$work_root/$top/$kind/asap7/$top/$variant"/[2-6]_*
+      done
+      rm -f "$results"/{route.guide,output_guide.mod,updated_clks.sdc}
       # The floorplan takes the pin count and the cell and macro area, so that
       # a pin-bound unit gets its die from syn/config.mk.
       area=$(awk '$1 == "cell_area_um2" || $1 == "macro_area_um2" { sum += $2 } END { print sum }' \
@@ -314,7 +341,7 @@ for top in "${tops[@]}"; do
         SPB_PINS="$(value "$top" pins synth)" \
         SPB_AREA="$area" \
         || fail "$top: layout failed or ran past $layout_limit s (see $log)"
-      echo "$inputs" >"$work_root/$top/layout_inputs.txt"
+      echo "$inputs" >"$layout_file"
     fi
     summarize "$top" final
     [[ $(value "$top" unrouted_nets final) == 0 ]] || { echo "$step $top: unrouted nets"; status=1; }
