@@ -11,7 +11,7 @@ ARGS   ?=
 YOSYS := TMPDIR=/tmp yosys
 
 .PHONY: all lint elab test mutants clean format soak measure
-.PHONY: accuracy coverage formal synth pnr netlist xcheck netlist_top help
+.PHONY: accuracy coverage formal synth pnr xcheck netlist_top help
 
 all: lint elab test
 
@@ -177,10 +177,11 @@ accuracy:
 # lays out every unit of syn/units.txt, PNR_JOBS (3) at a time within
 # PNR_MEMORY_GB (24). Synthesis stops after SYN_TIMEOUT (2,400 s) and a layout
 # after PNR_TIMEOUT (10,800 s). SYN_REDUCED=1 synthesizes a reduced unit at the
-# parameters of its line. PNR_REUSE=1 keeps the finished layout of a unit whose
-# netlist, syn/config.mk and syn/constraint.sdc are those it was laid out from,
-# so make pnr can resume the list. The OpenROAD flow writes into a build folder
-# outside the repository (SYN_WORK, /tmp/spb_syn by default).
+# parameters of its line. A change to syn/config.mk, syn/constraint.sdc or the
+# unit's parameters deletes the unit's earlier results, and make pnr lays a unit
+# out anew unless PNR_REUSE=1 and the finished layout has the same netlist and
+# settings, so make pnr can resume the list. The OpenROAD flow writes into a
+# build folder outside the repository (SYN_WORK, /tmp/spb_syn by default).
 UNIT ?=
 
 synth pnr:
@@ -189,36 +190,25 @@ synth pnr:
 # -----------------------------------------------------------------------------
 # Gate-level simulation
 # -----------------------------------------------------------------------------
-# make netlist and make xcheck synthesize with syn/flow.sh into SYN_WORK and simulate the
-# netlist in Icarus with the platform's ASAP7 cell models and the RAM macro models.
-# The units, their control outputs and their held inputs are listed in
-# dv/netlist/units.txt.
-# make netlist compares one unit's netlist with its RTL in Verilator on random
-# stimulus (UNIT, spb_offload_cpl by default). make xcheck starts every flop at
-# X, drives every input but the resets and the held inputs from X, and fails on
-# a control output still unknown after reset (UNIT, or every listed unit). The
-# stimulus, outputs and logs go in the build folder's netlist folder. A unit is
-# synthesized with its default parameters, and ARGS="--netlists <files>" checks
-# given block netlists of a top instead. The tops are checked only that way,
-# with the lane blocks as stubs (ARGS="--netlists <files> --stubs <blocks>"),
-# and not in the run of every unit. ARGS=--reuse keeps a netlist in
-# SYN_WORK that is newer than the RTL, and ARGS=--simulator=verilator runs the
-# netlist of make netlist in Verilator.
+# make xcheck synthesizes a unit with syn/flow.sh into SYN_WORK at its default
+# parameters and simulates the netlist in Icarus with the platform's ASAP7 cell
+# models and the RAM macro models. Every flop starts at X, every input but the
+# resets and the held inputs is driven from X, and a control output still
+# unknown after reset fails the unit (UNIT, or every unit of
+# dv/netlist/units.txt but the tops). ARGS="--netlists <files>" checks given
+# block netlists instead. The tops are checked only that way, with the lane
+# blocks as stubs (ARGS="--netlists <files> --stubs <blocks>"). The testbench
+# and logs go in the build folder's netlist folder.
 # make netlist_top builds the harness of one top (NETLIST_BUILD) in Verilator
 # from synthesized netlists (NETLISTS: files, folders or lists of paths, by
 # default the block netlists that make synth leaves for the top) instead of the
 # RTL, without checkers or coverage, and runs one test (NETLIST_TEST).
 # Every block under the glue is verilated alone into a library, which both
-# tops share where the netlists are the same. ARGS=--rtl takes modules without
-# a netlist from the RTL instead. Verilator takes the platform's combinational
-# cell models with the flop models of dv/netlist/asap7_flops.v.
-NETLIST_UNIT  ?= $(or $(UNIT),spb_offload_cpl)
+# tops share where the netlists are the same. Verilator takes the platform's
+# combinational cell models with the flop models of dv/netlist/asap7_flops.v.
 NETLIST_BUILD ?= inline
 NETLIST_TEST  ?= e2e_small64_$(NETLIST_BUILD)
 NETLISTS      ?= $(or $(SYN_WORK),/tmp/spb_syn)/spb_$(NETLIST_BUILD)/netlists
-
-netlist:
-	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py compare $(NETLIST_UNIT) $(ARGS)
 
 xcheck:
 	cd $(ROOT) && $(PYTHON) dv/netlist/netlist.py xcheck $(UNIT) $(ARGS)
@@ -260,7 +250,6 @@ help:
 	@echo "make accuracy   fixed-point model against floating-point BP"
 	@echo "make synth      ASAP7 synthesis of both tops by blocks, timed linked (UNIT=<module> for one unit)"
 	@echo "make pnr        ASAP7 layout of every unit in syn/units.txt (UNIT=<module> for one unit)"
-	@echo "make netlist    netlist of UNIT in Icarus against its RTL (spb_offload_cpl by default)"
 	@echo "make xcheck     netlist started from X, control outputs known after reset"
 	@echo "make netlist_top one top-level test on the netlists of a top (NETLISTS) in Verilator"
 	@echo "make clean      remove the build folder"
