@@ -13,15 +13,13 @@ import resource
 import shutil
 import subprocess
 import sys
-import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-SYN = ROOT / "syn"
 RTL = ROOT / "rtl"
+CONFIG = ROOT / "syn/config.mk"
+SDC = ROOT / "syn/constraint.sdc"
 TOPS = ("spb_offload", "spb_inline")
-CONFIG = SYN / "config.mk"
-SDC = SYN / "constraint.sdc"
 
 FLOW_HOME = Path(os.environ.get("FLOW_HOME", ""))
 WORK = Path(os.environ.get("SYN_WORK", "")).resolve()
@@ -30,12 +28,7 @@ TIMEOUT = int(os.environ.get("SYN_TIMEOUT", "2400"))
 SYN_JOBS = int(os.environ.get("SPB_SYN_JOBS", "2"))
 STA_MEMORY_GB = float(os.environ.get("SPB_STA_MEMORY_GB", "8"))
 
-PARAM_DECL = re.compile(r"\bparameter\s+(?:[\w:]+\s+)*?(\w+)\s*=")
-STAT_CELLS = re.compile(r"^\s+\d+\s+\S+\s+cells\n((?:\s+\d+\s+\S+\s+\S+\n)+)", re.M)
-STAT_TYPE = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)$", re.M)
-STAT_AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$", re.M)
-STAT_UNKNOWN = re.compile(r"Area for cell type \\(\S+) is unknown")
-INSTANCE_PARAMS = re.compile(r"^(\s+\S+) #\(\n(?:\s+\..*\n)+\s+\) ", re.M)
+STAT_ROWS = re.compile(r"^\s+\d+\s+\S+\s+cells\n((?:\s+\d+\s+\S+\s+\S+\n)+)", re.M)
 
 
 class FlowError(Exception):
@@ -46,423 +39,287 @@ def log(message):
     print(f"synth: {message}", flush=True)
 
 
-# -----------------------------------------------------------------------------
-# Flow settings
-# -----------------------------------------------------------------------------
+def run(name, command, folder, output, env=None):
+    """Run one tool under the time limit, and OpenSTA under its memory cap as well."""
+    limit = int(STA_MEMORY_GB * 2**30)
+    cap = (lambda: resource.setrlimit(resource.RLIMIT_AS, (limit, limit))) if command[0] == "sta" else None
+    try:
+        with open(output, "w") as out:
+            code = subprocess.run(["/usr/bin/time", "-f", "%e %M", "-o", str(output.with_suffix(".time"))] + command,
+                                  cwd=folder, stdout=out, stderr=subprocess.STDOUT, env=env, timeout=TIMEOUT,
+                                  preexec_fn=cap).returncode
+    except subprocess.TimeoutExpired:
+        raise FlowError(f"{name}: {command[0]} ran past {TIMEOUT} s (see {output})")
+    if code:
+        raise FlowError(f"{name}: {command[0]} failed (see {output})")
+    seconds, kilobytes = output.with_suffix(".time").read_text().split()[-2:]
+    return float(seconds), int(kilobytes) // 1024
+
+
 def flow_settings():
-    probe_home = WORK / "settings"
-    probe_home.mkdir(parents=True, exist_ok=True)
-    names = ("LIB_FILES", "ADDITIONAL_LIBS", "VERILOG_DEFINES")
-    out = subprocess.run(
-        ["make", "-s", "-f", str(FLOW_HOME / "Makefile"), f"DESIGN_CONFIG={CONFIG}",
-         "DESIGN_NAME=spb_regs", f"SPB_FILES={RTL / 'spb_regs.sv'}", f"WORK_HOME={probe_home}",
-         *[f"print-{name}" for name in names]],
-        cwd=probe_home, capture_output=True, text=True)
-    settings = {}
-    for line in out.stdout.splitlines():
-        key, _, value = line.partition(":")
-        if key in names:
-            settings[key] = value.split()
-    for name in names:
-        if not settings.get(name) and name != "VERILOG_DEFINES":
-            raise FlowError(f"the flow gives no {name} ({out.stderr.strip()[-300:]})")
-    return settings
-
-
-def macro_areas(settings):
-    # OpenSTA holds Liberty values in single precision, so the areas are
-    # printed to seven digits, as the libraries give them.
     folder = WORK / "settings"
-    script = folder / "macro_areas.tcl"
-    script.write_text("foreach library $::env(SPB_LIBS) { read_liberty $library }\n"
-                      "foreach cell [get_lib_cells */*] {\n"
-                      "  puts \"macro [get_name $cell] [format %.7g [get_property $cell area]]\"\n"
-                      "}\n")
-    run_sta("macros", script, {"SPB_LIBS": " ".join(settings["ADDITIONAL_LIBS"])}, folder)
-    text = (folder / "macro_areas.log").read_text()
-    return {name: float(area) for name, area in re.findall(r"^macro (\S+) (\S+)$", text, re.M)}
+    folder.mkdir(parents=True, exist_ok=True)
+    names = ("LIB_FILES", "ADDITIONAL_LIBS", "VERILOG_DEFINES")
+    printed = subprocess.run(["make", "-s", "-f", str(FLOW_HOME / "Makefile"), f"DESIGN_CONFIG={CONFIG}",
+                              "DESIGN_NAME=spb_regs", f"SPB_FILES={RTL / 'spb_regs.sv'}", f"WORK_HOME={folder}",
+                              *[f"print-{name}" for name in names]], cwd=folder, capture_output=True, text=True)
+    settings = {key: value.split() for key, _, value in
+                (line.partition(":") for line in printed.stdout.splitlines()) if key in names}
+    if not settings.get("LIB_FILES") or not settings.get("ADDITIONAL_LIBS"):
+        raise FlowError(f"the flow gives no library files ({printed.stderr.strip()[-300:]})")
+    return settings
 
 
 # -----------------------------------------------------------------------------
 # Blocks and their parameters
 # -----------------------------------------------------------------------------
-def read_blocks():
-    blocks, models = [], set()
-    for line in (SYN / "blocks.txt").read_text().splitlines():
-        words = line.split("#")[0].split()
-        if not words:
-            continue
-        if not (RTL / f"{words[0]}.sv").is_file():
-            raise FlowError(f"blocks.txt: no module file rtl/{words[0]}.sv")
-        if words[1:] not in ([], ["model"]):
-            raise FlowError(f"blocks.txt: cannot read '{line}'")
-        blocks.append(words[0])
-        if words[1:]:
-            models.add(words[0])
-    return blocks, models
-
-
-def overridable(module):
-    return set(PARAM_DECL.findall((RTL / f"{module}.sv").read_text()))
-
-
-def file_order():
-    order = []
-    for top in TOPS:
-        for line in (RTL / f"{top}.f").read_text().splitlines():
-            line = line.split("//")[0].split("#")[0].strip()
-            if line and line not in order:
-                order.append(line)
-    return order
-
-
-def node_key(module, params):
-    return module + "".join(f"-{name}{value}" for name, value in sorted(params.items()))
-
-
 class Node:
     def __init__(self, module, params):
-        self.module = module
-        self.params = params
-        self.key = node_key(module, params)
+        self.module, self.params = module, params
+        self.key = module + "".join(f"-{name}{value}" for name, value in sorted(params.items()))
         self.children = {}
-        self.files = []
         self.work = WORK / "blocks" / self.key
         self.netlist = self.work / "results/asap7" / module / "base/1_2_yosys.v"
-        self.stat = self.work / "reports/asap7" / module / "base/synth_stat.txt"
         self.seconds = None
-        self.reused = False
 
 
 def probe(node, blocks, settings):
-    """Elaborate one node with the blocks inside it as black boxes."""
-    node.work.mkdir(parents=True, exist_ok=True)
+    """Elaborate one node with the blocks inside it as black boxes; return its
+    block instances as {key: [module, parameters, count]} and its own files."""
     folder = node.work / "probe"
-    folder.mkdir(exist_ok=True)
+    folder.mkdir(parents=True, exist_ok=True)
     others = [block for block in blocks if block != node.module]
-    args = ["-D", "SYNTHESIS", "--keep-hierarchy", "--compat=vcs", "--ignore-assertions",
-            "--top", node.module, *settings["VERILOG_DEFINES"]]
-    args += [f"-G {name}={value}" for name, value in sorted(node.params.items())]
-    macros = [Path(lib).stem for lib in settings["ADDITIONAL_LIBS"]]
-    args += [f"--blackboxed-module {name}" for name in macros + others]
-    args += [str(path) for path in sorted(RTL.glob("*.sv"))]
-    script = [f"read_liberty -lib {lib}" for lib in settings["ADDITIONAL_LIBS"]]
-    script += [
-        "read_slang " + " ".join(args),
-        f"hierarchy -top {node.module}",
-        "tee -q -o modules.txt select -list-mod *",
-        "select " + " ".join(f"t:{block}" for block in others),
-        "write_json -selected blackboxes.json",
-    ]
+    macros = [Path(library).stem for library in settings["ADDITIONAL_LIBS"]]
+    args = ["-D SYNTHESIS", "--keep-hierarchy", "--compat=vcs", "--ignore-assertions", f"--top {node.module}"]
+    args += settings.get("VERILOG_DEFINES", []) + [f"-G {name}={value}" for name, value in node.params.items()]
+    args += [f"--blackboxed-module {name}" for name in macros + others] + list(map(str, sorted(RTL.glob("*.sv"))))
+    script = [f"read_liberty -lib {library}" for library in settings["ADDITIONAL_LIBS"]]
+    script += ["read_slang " + " ".join(args), f"hierarchy -top {node.module}",
+               "tee -q -o modules.txt select -list-mod *", "select " + " ".join(f"t:{block}" for block in others),
+               "write_json -selected blackboxes.json"]
     (folder / "probe.ys").write_text("\n".join(script) + "\n")
-    done = subprocess.run(["yosys", "-q", "-l", "probe.log", "probe.ys"], cwd=folder,
-                          capture_output=True, text=True, timeout=TIMEOUT)
-    if done.returncode:
-        raise FlowError(f"{node.key}: elaboration failed (see {folder}/probe.log)")
+    run(node.key, ["yosys", "-q", "probe.ys"], folder, folder / "probe.log")
 
-    modules = set()
-    for line in (folder / "modules.txt").read_text().split():
-        modules.add(line.split("$")[0].lstrip("\\"))
     children = {}
     for cells in json.loads((folder / "blackboxes.json").read_text())["modules"].values():
         for name, cell in cells.get("cells", {}).items():
-            child = cell["type"]
-            if child not in others:
+            if cell["type"] not in others:
                 continue
-            keep = overridable(child)
+            source = (RTL / f"{cell['type']}.sv").read_text()
+            declared = set(re.findall(r"\bparameter\s+(?:[\w:]+\s+)*?(\w+)\s*=", source))
             params = {}
             for param, value in cell["parameters"].items():
-                if param in keep:
+                if param in declared:
                     if not re.fullmatch(r"[01]+", value):
                         raise FlowError(f"{node.key}: parameter {param} of {name} is not a number")
                     params[param] = int(value, 2)
-            key = node_key(child, params)
-            children.setdefault(key, [child, params, 0])[2] += 1
-
-    needed = {module for module in modules if module not in macros}
-    needed |= {child for child, _, _ in children.values()}
-    files = []
-    for module in needed:
-        path = RTL / f"{module}.sv"
+            child = Node(cell["type"], params)
+            children.setdefault(child.key, [child, 0])[1] += 1
+    modules = {name.split("$")[0].lstrip("\\") for name in (folder / "modules.txt").read_text().split()}
+    files = {RTL / f"{module}.sv" for module in modules - set(macros)} | set(RTL.glob("*_pkg.sv"))
+    for path in files:
         if not path.is_file():
-            raise FlowError(f"{node.key}: module {module} has no file rtl/{module}.sv")
-        files.append(f"rtl/{module}.sv")
-    files += [f"rtl/{path.name}" for path in RTL.glob("*_pkg.sv")]
-    node.own_files = set(files)
-    return children
+            raise FlowError(f"{node.key}: module {path.stem} has no file rtl/{path.name}")
+    return children, files
 
 
 def plan(tops, blocks, settings):
-    nodes = {}
+    """Every netlist to build, with its block instances and its source files."""
+    nodes, own_files = {}, {}
     pending = [Node(top, {}) for top in tops]
-    roots = {node.module: node for node in pending}
     with concurrent.futures.ThreadPoolExecutor(max_workers=3) as pool:
         while pending:
-            for node in pending:
-                nodes[node.key] = node
-            results = list(pool.map(lambda n: (n, probe(n, blocks, settings)), pending))
-            pending = []
-            for node, children in results:
-                for key, (child, params, count) in children.items():
+            nodes.update((node.key, node) for node in pending)
+            found = {}
+            for node, (children, files) in zip(pending, pool.map(lambda n: probe(n, blocks, settings), pending)):
+                own_files[node.key] = files
+                for key, (child, count) in children.items():
                     node.children[key] = count
-                    if key not in nodes and all(p.key != key for p in pending):
-                        pending.append(Node(child, params))
+                    if key not in nodes:
+                        found[key] = child
+            pending = list(found.values())
 
     # slang resolves every instance in a black box too, so a node also reads
-    # the sources of the blocks below it.
-    def sources(node):
-        files = set(node.own_files)
-        for key in node.children:
-            files |= sources(nodes[key])
-        return files
+    # the sources of the blocks below it. Packages go first, in file list order.
+    order = [line.split("//")[0].strip() for top in TOPS for line in (RTL / f"{top}.f").read_text().splitlines()]
 
-    order = file_order()
+    def sources(key):
+        return own_files[key].union(*(sources(child) for child in nodes[key].children))
+
     for node in nodes.values():
-        files = sorted(sources(node), key=lambda f: (order.index(f) if f in order else len(order), f))
-        node.files = [ROOT / f for f in files]
-    return nodes, roots
+        node.files = sorted(sources(node.key), key=lambda path: (
+            order.index(f"rtl/{path.name}") if f"rtl/{path.name}" in order else len(order), path.name))
+    return nodes
 
 
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-def synthesize(node, nodes):
-    blackboxes = sorted({nodes[key].module for key in node.children})
+def synthesize(node, nodes, macro_areas):
     extra = []
     if node.params:
-        params = " ".join(f"{name} {value}" for name, value in sorted(node.params.items()))
-        extra.append(f"VERILOG_TOP_PARAMS={params}")
-    if blackboxes:
-        extra.append(f"SYNTH_BLACKBOXES={' '.join(blackboxes)}")
+        extra.append("VERILOG_TOP_PARAMS=" + " ".join(f"{name} {value}" for name, value in sorted(node.params.items())))
+    if node.children:
+        extra.append("SYNTH_BLACKBOXES=" + " ".join(sorted({nodes[key].module for key in node.children})))
 
-    # A netlist is reused while its settings hold and make finds it newer
-    # than its sources.
-    stamp = {
-        "files": [str(path) for path in node.files],
-        "extra": extra,
-        "config": hashlib.sha256(CONFIG.read_bytes() + SDC.read_bytes()).hexdigest(),
-    }
+    # make reuses a netlist newer than its sources, so other settings delete it
+    stamp = {"files": [str(path) for path in node.files], "extra": extra,
+             "config": hashlib.sha256(CONFIG.read_bytes() + SDC.read_bytes()).hexdigest()}
     stamp_file = node.work / "settings.json"
-    if stamp_file.is_file() and json.loads(stamp_file.read_text()) != stamp:
-        for folder in ("results", "logs", "objects", "reports"):
-            shutil.rmtree(node.work / folder, ignore_errors=True)
+    if not stamp_file.is_file() or json.loads(stamp_file.read_text()) != stamp:
+        for kind in ("results", "logs", "objects", "reports"):
+            shutil.rmtree(node.work / kind, ignore_errors=True)
     stamp_file.write_text(json.dumps(stamp, indent=1))
 
     before = node.netlist.stat().st_mtime if node.netlist.is_file() else None
-    log_file = node.work / "synth.log"
-    command = ["make", "-f", str(FLOW_HOME / "Makefile"), f"DESIGN_CONFIG={CONFIG}",
-               f"DESIGN_NAME={node.module}", f"SPB_FILES={' '.join(str(f) for f in node.files)}",
-               f"WORK_HOME={node.work}", f"NUM_CORES={CORES}", *extra, str(node.netlist)]
-    start = time.time()
-    try:
-        with open(log_file, "w") as out:
-            code = subprocess.run(command, cwd=node.work, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=TIMEOUT).returncode
-    except subprocess.TimeoutExpired:
-        raise FlowError(f"{node.key}: synthesis ran past {TIMEOUT} s (see {log_file})")
-    if code or not node.netlist.is_file():
-        raise FlowError(f"{node.key}: synthesis failed (see {log_file})")
-    node.seconds = time.time() - start
-    node.reused = before is not None and node.netlist.stat().st_mtime == before
-    log(f"{node.key}: {'reused' if node.reused else 'synthesized'} in {node.seconds:.0f} s")
+    seconds, _ = run(node.key, ["make", "-f", str(FLOW_HOME / "Makefile"), f"DESIGN_CONFIG={CONFIG}",
+                                f"DESIGN_NAME={node.module}", f"SPB_FILES={' '.join(map(str, node.files))}",
+                                f"WORK_HOME={node.work}", f"NUM_CORES={CORES}", *extra, str(node.netlist)],
+                     node.work, node.work / "synth.log")
+    reused = before is not None and node.netlist.stat().st_mtime == before
+    node.seconds = "reused" if reused else f"{seconds:.0f}"
+    log(f"{node.key}: {'reused' if reused else 'synthesized'} in {seconds:.0f} s")
 
-
-def block_size(node, nodes, areas):
-    """Cells, macros and black boxes of one netlist, from the flow's statistics."""
-    text = node.stat.read_text() if node.stat.is_file() else ""
-    cells, chip = STAT_CELLS.search(text), STAT_AREA.findall(text)
-    if not cells or len(chip) != 1 or chip[0][0] != node.module:
-        raise FlowError(f"{node.key}: {node.stat} does not hold exactly the module {node.module}")
-    counts = {name: int(count) for count, name in STAT_TYPE.findall(cells.group(1))}
-
-    # Only the blocks below may lack an area, and each must be there as often
-    # as the elaboration found it.
-    blocks = {nodes[key].module for key in node.children}
-    unknown = set(STAT_UNKNOWN.findall(text))
-    if unknown != blocks:
-        raise FlowError(f"{node.key}: cells without area {sorted(unknown)}, blocks {sorted(blocks)}")
-    for module in blocks:
-        expected = sum(n for key, n in node.children.items() if nodes[key].module == module)
-        if counts.pop(module) != expected:
-            raise FlowError(f"{node.key}: the netlist and the elaboration differ in instances of {module}")
-
-    kinds = {name: counts.pop(name) for name in list(counts) if name in areas}
-    macro_area = sum(count * areas[name] for name, count in kinds.items())
-    node.size = {"cells": sum(counts.values()), "area": float(chip[0][1]) - macro_area,
-                 "macros": sum(kinds.values()), "macro_area": macro_area, "macro_kinds": kinds}
+    # Size from the flow's statistics, which round the area of each cell kind
+    # to three digits, so the logic area is the module's total less the macros.
+    stat = node.work / "reports/asap7" / node.module / "base/synth_stat.txt"
+    text = stat.read_text() if stat.is_file() else ""
+    rows, chip = STAT_ROWS.search(text), re.findall(r"^\s+Chip area for module '\\?(\S+)': (\S+)$", text, re.M)
+    if not rows or [name for name, _ in chip] != [node.module]:
+        raise FlowError(f"{node.key}: {stat} does not hold exactly the module {node.module}")
+    node.size = {"cells": 0, "area": float(chip[0][1]), "macros": 0, "macro_area": 0.0}
+    node.macro_kinds, blocks = {}, {}
+    for count, kind in re.findall(r"^\s*(\d+)\s+\S+\s+(\S+)$", rows[1], re.M):
+        if kind.endswith("_ASAP7_75t_R"):
+            node.size["cells"] += int(count)
+        elif kind in macro_areas:
+            node.size["macros"] += int(count)
+            node.size["macro_area"] += int(count) * macro_areas[kind]
+            node.macro_kinds[kind] = int(count)
+        else:
+            blocks[kind] = int(count)
+    node.size["area"] -= node.size["macro_area"]
+    expected = {}
+    for key, count in node.children.items():
+        expected[nodes[key].module] = expected.get(nodes[key].module, 0) + count
+    if blocks != expected:
+        raise FlowError(f"{node.key}: the netlist holds {blocks}, the elaboration {expected}")
 
 
 # -----------------------------------------------------------------------------
 # Link and timing
 # -----------------------------------------------------------------------------
-def limit_memory():
-    # OpenSTA runs on a shared machine, so it stops at a memory ceiling
-    # (SPB_STA_MEMORY_GB) instead of pushing other jobs out.
-    limit = int(STA_MEMORY_GB * 2**30)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, limit))
-
-
-def run_sta(name, script, env, folder):
-    sta_log = folder / f"{script.stem}.log"
-    usage = folder / f"{script.stem}.time"
-    usage.unlink(missing_ok=True)
-    env = dict(os.environ, **env)
-    with open(sta_log, "w") as out:
-        try:
-            code = subprocess.run(["/usr/bin/time", "-o", str(usage), "-f", "%e %M", "sta",
-                                   "-no_splash", "-exit", str(script)],
-                                  stdout=out, stderr=subprocess.STDOUT, env=env,
-                                  timeout=TIMEOUT, preexec_fn=limit_memory).returncode
-        except subprocess.TimeoutExpired:
-            raise FlowError(f"{name}: OpenSTA ran past {TIMEOUT} s (see {sta_log})")
-    text = sta_log.read_text(errors="replace")
-    if code or not usage.is_file():
-        raise FlowError(f"{name}: OpenSTA failed (see {sta_log})")
-    unlinked = re.findall(r".*(?:not found|black box).*", text)
-    if unlinked:
-        raise FlowError(f"{name}: unlinked module ({unlinked[0].strip()})")
-    seconds, kilobytes = usage.read_text().split()[-2:]
-    return float(seconds), int(kilobytes) // 1024
-
-
-def subtree(node, nodes, count=1, tree=None):
+def subtree(key, nodes, count=1, tree=None):
     tree = {} if tree is None else tree
-    tree[node.key] = tree.get(node.key, 0) + count
-    for key, instances in node.children.items():
-        subtree(nodes[key], nodes, count * instances, tree)
+    tree[key] = tree.get(key, 0) + count
+    for child, instances in nodes[key].children.items():
+        subtree(child, nodes, count * instances, tree)
     return tree
 
 
 def write_netlists(keys, nodes, folder):
-    """Copies of the block netlists without parameters on the block instances.
-
-    Each block is synthesized for the parameters it gets in its parent, and
-    OpenSTA reads no parameter list on an instance, so the lists are dropped.
-    """
+    """Copies of the block netlists without parameter lists on block instances,
+    which OpenSTA does not read. Each block is synthesized for its parameters."""
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    owner = {}
     files = []
     for key in keys:
-        module = nodes[key].module
-        if module in owner:
-            raise FlowError(f"module {module} is defined by both {owner[module]} and {key}")
-        owner[module] = key
-        text = INSTANCE_PARAMS.sub(r"\1 ", nodes[key].netlist.read_text())
+        text = re.sub(r"^(\s+\S+) #\(\n(?:\s+\..*\n)+\s+\) ", r"\1 ", nodes[key].netlist.read_text(), flags=re.M)
         if " #(" in text:
             raise FlowError(f"{key}: a parameter list is left in {nodes[key].netlist}")
-        path = folder / f"{key}.v"
-        path.write_text(text)
-        files.append(path)
+        files.append(folder / f"{key}.v")
+        files[-1].write_text(text)
+    if len({nodes[key].module for key in keys}) != len(keys):
+        raise FlowError("one module is synthesized with two parameter sets in one top")
     return files
 
 
-def build_model(node, nodes, settings):
-    """Time a block's own paths and write its timing model."""
+def sta(name, script, folder, **env):
+    seconds, megabytes = run(name, ["sta", "-no_splash", "-exit", str(ROOT / "syn" / script)], folder,
+                             folder / Path(script).with_suffix(".log").name, dict(os.environ, **env))
+    text = (folder / Path(script).with_suffix(".log").name).read_text(errors="replace")
+    unlinked = re.search(r".*(?:not found|black box).*", text)
+    if unlinked:
+        raise FlowError(f"{name}: unlinked module ({unlinked[0].strip()})")
+    return seconds, megabytes
+
+
+def build_model(node, nodes, libraries):
+    """Time the block's own register paths and write its timing model, once for both tops."""
+    if hasattr(node, "model"):
+        return node.model
     folder = node.work / "model"
     model = folder / f"{node.key}.lib"
-    keys = list(subtree(node, nodes))
-    sources = [nodes[key].netlist for key in keys] + [SYN / "hier_model.tcl", SDC]
-    if not (model.is_file() and all(model.stat().st_mtime > p.stat().st_mtime for p in sources)):
-        model.unlink(missing_ok=True)
-        files = write_netlists(keys, nodes, folder / "netlists")
-        period = re.search(r"^set clk_period (\d+)", SDC.read_text(), re.M)
-        if not period:
-            raise FlowError("no clk_period in the constraint file")
-        env = {"SPB_TOP": node.module, "SPB_LIBS": " ".join(settings["LIB_FILES"]),
-               "SPB_NETLISTS": " ".join(str(f) for f in files), "SPB_PERIOD": period.group(1),
-               "SPB_LIBRARY": "model_" + node.key.replace("-", "_"), "SPB_MODEL": str(model),
-               "SPB_TIMING": str(folder / "internal.txt")}
-        seconds, _ = run_sta(node.key, SYN / "hier_model.tcl", env, folder)
-        if not model.is_file():
-            raise FlowError(f"{node.key}: no timing model written")
-        log(f"{node.key}: timing model in {seconds:.0f} s")
-    internal = dict(line.split(" ", 1) for line in
-                    (folder / "internal.txt").read_text().splitlines())
-    node.internal = (float(internal["slack"]), internal["start"], internal["end"])
-    return model
+    files = write_netlists(list(subtree(node.key, nodes)), nodes, folder / "netlists")
+    seconds, _ = sta(node.key, "hier_model.tcl", folder, SPB_TOP=node.module, SPB_LIBS=libraries,
+                     SPB_NETLISTS=" ".join(map(str, files)), SPB_SDC=str(SDC), SPB_MODEL=str(model),
+                     SPB_LIBRARY="model_" + node.key.replace("-", "_"), SPB_TIMING=str(folder / "internal.txt"))
+    internal = dict(line.split(" ", 1) for line in (folder / "internal.txt").read_text().splitlines())
+    node.internal = f"{node.key} {float(internal['slack']):.1f} {internal['start']} {internal['end']}"
+    log(f"{node.key}: timing model in {seconds:.0f} s")
+    node.model = float(internal["slack"]), model
+    return node.model
 
 
 def link(root, nodes, settings, models):
-    tree = subtree(root, nodes)
+    tree = subtree(root.key, nodes)
 
     # Netlists down to the first modelled block on each branch
-    linked, model_nodes = [], []
+    linked, modelled = [], []
 
     def walk(node):
         if node is not root and node.module in models:
-            model_nodes.append(node)
-            return
-        if node.key not in linked:
+            if node not in modelled:
+                modelled.append(node)
+        elif node.key not in linked:
             linked.append(node.key)
-        for key in node.children:
-            walk(nodes[key])
+            for key in node.children:
+                walk(nodes[key])
 
     walk(root)
-    model_nodes = list({node.key: node for node in model_nodes}.values())
-    model_libs = [build_model(node, nodes, settings) for node in model_nodes]
+    libraries = " ".join(settings["LIB_FILES"])
+    model_results = [build_model(node, nodes, libraries) for node in modelled]
 
-    top_work = WORK / root.module
-    top_work.mkdir(parents=True, exist_ok=True)
-    # Every netlist of the top goes in its folder, for gate-level simulation too.
-    files = write_netlists(list(tree), nodes, top_work / "netlists")
-    files = [path for path in files if path.stem in linked]
-    summary = top_work / "synth_summary.txt"
-    timing = top_work / "timing.txt"
-    for path in (summary, timing):
-        path.unlink(missing_ok=True)
-    env = {"SPB_TOP": root.module, "SPB_LIBS": " ".join(settings["LIB_FILES"]),
-           "SPB_MODEL_LIBS": " ".join(str(lib) for lib in model_libs),
-           "SPB_MODELS": " ".join(node.module for node in model_nodes),
-           "SPB_NETLISTS": " ".join(str(f) for f in files), "SPB_SDC": str(SDC),
-           "SPB_TIMING": str(timing)}
-    sta_seconds, sta_mb = run_sta(root.module, SYN / "hier_sta.tcl", env, top_work)
+    # Every netlist of the top goes in its folder, for gate-level simulation too
+    folder = WORK / root.module
+    folder.mkdir(parents=True, exist_ok=True)
+    files = [path for path in write_netlists(list(tree), nodes, folder / "netlists") if path.stem in linked]
+    timing = folder / "timing.txt"
+    timing.unlink(missing_ok=True)
+    seconds, megabytes = sta(root.module, "hier_sta.tcl", folder, SPB_TOP=root.module, SPB_LIBS=libraries,
+                             SPB_MODEL_LIBS=" ".join(str(model) for _, model in model_results),
+                             SPB_MODELS=" ".join(node.module for node in modelled),
+                             SPB_NETLISTS=" ".join(map(str, files)), SPB_SDC=str(SDC), SPB_TIMING=str(timing))
     link_ok = re.search(r"^link_timing_ok\s+(\w+)", timing.read_text() if timing.is_file() else "", re.M)
     if not link_ok:
         raise FlowError(f"{root.module}: timing report missing or incomplete")
 
-    # Size per block, instances counted through the tree
-    total = {"cells": 0, "area": 0.0, "macros": 0, "macro_area": 0.0}
+    # Sizes through the tree, every instance counted
+    total = {field: sum(count * nodes[key].size[field] for key, count in tree.items()) for field in root.size}
     kinds = {}
     for key, count in tree.items():
-        size = nodes[key].size
-        for field in total:
-            total[field] += count * size[field]
-        for kind, number in size["macro_kinds"].items():
+        for kind, number in nodes[key].macro_kinds.items():
             kinds[kind] = kinds.get(kind, 0) + count * number
-
-    modelled = set()
-    for node in model_nodes:
-        modelled |= set(subtree(node, nodes))
-    internal_ok = all(node.internal[0] >= 0 for node in model_nodes)
-    with open(summary, "w") as out:
-        def put(key, value):
-            out.write(f"{key:<22} {value}\n")
-
-        put("design", root.module)
-        put("stage", "synth, blocks linked")
-        put("cells", total["cells"])
-        put("cell_area_um2", f"{total['area']:.1f}")
-        put("macros", total["macros"])
-        put("macro_area_um2", f"{total['macro_area']:.1f}")
-        put("macro_kinds", ",".join(f"{n}x{k}" for k, n in sorted(kinds.items())) or "none")
-        out.write("\n# part key instances cells area_um2 macros macro_area_um2 synth_s\n")
-        for key, count in sorted(tree.items(), key=lambda item: -item[1] * nodes[item[0]].size["cells"]):
-            node = nodes[key]
-            part = "glue" if node is root else ("model" if key in modelled else "block")
-            seconds = "reused" if node.reused else f"{node.seconds:.0f}"
-            put(part, f"{key} {count} {node.size['cells']} {node.size['area']:.1f} "
-                      f"{node.size['macros']} {node.size['macro_area']:.1f} {seconds}")
-        out.write("\n# modelled blocks: worst path inside (slack_ps start end)\n")
-        for node in model_nodes:
-            put("internal", f"{node.key} {node.internal[0]:.1f} {node.internal[1]} {node.internal[2]}")
-        out.write("\n")
-        out.write(timing.read_text())
-        put("sta_seconds", f"{sta_seconds:.0f}")
-        put("sta_peak_mb", sta_mb)
-        put("timing_ok", "yes" if link_ok.group(1) == "yes" and internal_ok else "no")
-    log(f"{root.module}: linked and timed in {sta_seconds:.0f} s, {sta_mb} MB, summary {summary}")
-    return summary
+    in_models = set().union(*(subtree(node.key, nodes) for node in modelled))
+    lines = [("design", root.module), ("stage", "synth, blocks linked"), ("cells", total["cells"]),
+             ("cell_area_um2", f"{total['area']:.1f}"), ("macros", total["macros"]),
+             ("macro_area_um2", f"{total['macro_area']:.1f}"),
+             ("macro_kinds", ",".join(f"{n}x{k}" for k, n in sorted(kinds.items())) or "none"),
+             ("", ""), ("# part key instances cells area_um2 macros macro_area_um2 synth_s", None)]
+    for key, count in sorted(tree.items(), key=lambda item: -item[1] * nodes[item[0]].size["cells"]):
+        node, part = nodes[key], "glue" if key == root.key else "model" if key in in_models else "block"
+        lines.append((part, f"{key} {count} {node.size['cells']} {node.size['area']:.1f} {node.size['macros']} "
+                            f"{node.size['macro_area']:.1f} {node.seconds}"))
+    lines += [("", ""), ("# modelled blocks: worst path inside (slack_ps start end)", None)]
+    lines += [("internal", node.internal) for node in modelled]
+    internal_ok = all(slack >= 0 for slack, _ in model_results)
+    with open(folder / "synth_summary.txt", "w") as out:
+        for key, value in lines:
+            out.write(key + "\n" if value is None else f"{key:<22} {value}\n" if key else "\n")
+        out.write("\n" + timing.read_text())
+        out.write(f"{'sta_seconds':<22} {seconds:.0f}\n{'sta_peak_mb':<22} {megabytes}\n")
+        out.write(f"{'timing_ok':<22} {'yes' if link_ok[1] == 'yes' and internal_ok else 'no'}\n")
+    log(f"{root.module}: linked and timed in {seconds:.0f} s, {megabytes} MB")
 
 
 # -----------------------------------------------------------------------------
@@ -470,7 +327,7 @@ def link(root, nodes, settings, models):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Synthesize the tops block by block and time them linked")
-    parser.add_argument("tops", nargs="*", default=list(TOPS))
+    parser.add_argument("tops", nargs="*", default=list(TOPS), help="tops, or other modules that hold blocks")
     parser.add_argument("--plan", action="store_true", help="list the blocks and stop")
     args = parser.parse_args()
 
@@ -480,23 +337,28 @@ def main():
         for tool in ("yosys", "sta", "make"):
             if not shutil.which(tool):
                 raise FlowError(f"{tool} is not on PATH")
-        for top in args.tops:
-            if top not in TOPS:
-                raise FlowError(f"unknown top {top}")
-        if not os.environ.get("SYN_WORK"):
-            raise FlowError("SYN_WORK does not name a build folder")
-        if str(WORK).startswith(str(ROOT) + os.sep):
-            raise FlowError(f"the build folder {WORK} must lie outside the repository")
+        if not os.environ.get("SYN_WORK") or str(WORK).startswith(str(ROOT) + os.sep):
+            raise FlowError("SYN_WORK must name a build folder outside the repository")
 
-        start = time.time()
-        settings = flow_settings()
-        blocks, models = read_blocks()
+        # blocks.txt: a module per line, marked model where it is timed as one
+        blocks, models = [], set()
+        for line in (ROOT / "syn/blocks.txt").read_text().splitlines():
+            words = line.split("#")[0].split()
+            if words and (not (RTL / f"{words[0]}.sv").is_file() or words[1:] not in ([], ["model"])):
+                raise FlowError(f"blocks.txt: cannot read '{line}'")
+            blocks += words[:1]
+            models |= set(words[:1]) if words[1:] else set()
         if os.environ.get("SPB_STA_NETLISTS_ONLY") == "1":
             models = set()
-        nodes, roots = plan(args.tops, blocks, settings)
-        log(f"{len(nodes)} netlists to build for {', '.join(args.tops)} "
-            f"(planned in {time.time() - start:.0f} s)")
+        for top in args.tops:
+            if not (RTL / f"{top}.sv").is_file():
+                raise FlowError(f"no module file rtl/{top}.sv")
 
+        settings = flow_settings()
+        macro_areas = {Path(library).stem: float(re.search(r"\barea\s*:\s*([\d.]+)", Path(library).read_text())[1])
+                       for library in settings["ADDITIONAL_LIBS"]}
+        nodes = plan(args.tops, blocks, settings)
+        log(f"{len(nodes)} netlists to build for {', '.join(args.tops)}")
         if args.plan:
             for node in nodes.values():
                 children = ", ".join(f"{n}x{key}" for key, n in node.children.items())
@@ -504,24 +366,16 @@ def main():
             return 0
 
         # Largest first, from the size of its sources
-        order = sorted(nodes.values(), key=lambda n: -sum(f.stat().st_size for f in n.files))
+        order = sorted(nodes.values(), key=lambda node: -sum(path.stat().st_size for path in node.files))
         with concurrent.futures.ThreadPoolExecutor(max_workers=SYN_JOBS) as pool:
-            futures = [pool.submit(synthesize, node, nodes) for node in order]
-            failures = []
+            futures = [pool.submit(synthesize, node, nodes, macro_areas) for node in order]
             for future in concurrent.futures.as_completed(futures):
                 if future.exception():
-                    failures.append(future.exception())
                     for other in futures:
                         other.cancel()
-            if failures:
-                raise failures[0]
-
-        areas = macro_areas(settings)
-        for node in nodes.values():
-            block_size(node, nodes, areas)
+                    raise future.exception()
         for top in args.tops:
-            link(roots[top], nodes, settings, models)
-        log(f"done in {time.time() - start:.0f} s")
+            link(nodes[Node(top, {}).key], nodes, settings, models)
     except FlowError as error:
         print(f"synth: {error}", file=sys.stderr)
         return 1
