@@ -398,9 +398,15 @@ the ring, and CQ_TAIL advances when the record's write response arrives, modulo 
 CQ_SIZE of that cycle. A record write in flight while CQ_SIZE is written therefore
 completes at its old address and then advances CQ_TAIL in the new size. For example,
 with a 4-entry ring and the record of index 3 in flight, a change to 16 entries leaves
-CQ_TAIL at 4 and the phase unchanged. A CQ_SIZE write with no record in flight reduces
-CQ_TAIL modulo the new size at once, so CQ_TAIL 7 reads 3 after a change to 4 entries.
-The phase inverts whenever CQ_TAIL advances to 0.
+CQ_TAIL at 4 and the phase unchanged. A CQ_SIZE write reduces CQ_TAIL modulo the new
+size at once, and the bits removed are lost. CQ_TAIL 7 of an 8-entry ring reads 3 after
+a change to 4 entries and still reads 3 after a change back to 8 entries.
+
+The phase inverts only when a write response advances CQ_TAIL to 0. A CQ_SIZE write
+never changes the phase, even when it reduces CQ_TAIL to 0. After a resize, the records
+left in memory from the old size can therefore carry the phase that software expects
+next, and software that resizes a ring must rewrite its record area (or its expected
+phase) before it enables the ring again.
 
 3.4 Interrupt
 -------------
@@ -499,11 +505,24 @@ complete. An error response on a job's data read or write ends the job as ABORTE
 cause AXI_READ or AXI_WRITE. Every outstanding beat and response is still accepted, and
 the next job then starts. An error response on a completion write keeps that record and
 every later record of the ring in its completion queue, sets CPL_ERROR and stops the
-ring. Later records of the ring whose writes were already in flight can reach memory
-beyond CQ_TAIL, but the record at CQ_TAIL keeps its old phase, so they are never read
-ahead of it. Software clears CPL_ERROR and DESC_ERROR by writing one to them, which
-restarts the ring. Held records are then written in order at the same indices, and each
-is counted exactly once.
+ring. The responses of the ring's later record writes that were already in flight,
+including one issued in the cycle of the error, are then dropped whatever they say.
+Software clears CPL_ERROR and DESC_ERROR by writing one to them, which restarts the ring
+once every dropped response has returned. Held records are then written again in order
+from CQ_TAIL, at the same indices and with the same content and phase, and each is
+counted once, by the COMPLETION cause and the COMPLETED counter, at the OKAY response
+that advances CQ_TAIL.
+
+An error response does not mean that the write missed memory. While CPL_ERROR is set,
+the record at CQ_TAIL and up to three records beyond it (every record whose write was
+in flight at the error) may already be in memory with the new phase. Software that
+follows the phase may consume them and advance CQ_HEAD past them, before or after it
+clears CPL_ERROR. The rewrite of such an index carries the record that software has
+already read, and it reaches memory before any later record of the ring, so software
+that follows the phase sees each completion exactly once. The rewrites of the indices
+that were written before the error are not held by the full check, because software may
+already have moved CQ_HEAD past them. A write to CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE ends
+this, and every later index of the ring is checked against CQ_HEAD again.
 
 The descriptor whose fetch got the error response is not consumed: SQ_HEAD keeps its
 index, and the descriptor is fetched again when the ring restarts. A fetch that is under
@@ -717,6 +736,12 @@ CQ_HEAD write and record write               The record write uses the value bef
 Ring ENABLE cleared and a record ready       The record is held until ENABLE is set
 CQ_SIZE write and a record write in flight   The record completes at its address, and
                                              CQ_TAIL advances in the new size
+Completion write error and later record      The later responses of the ring are dropped,
+writes of the ring in flight                 OKAY or not, and their records are written
+                                             again after the restart
+CPL_ERROR cleared after software consumed    The rewrites of those indices are not held
+records beyond CQ_TAIL                       by the full check, and each completion is
+                                             seen once by software that follows the phase
 CTRL.ENABLE cleared and a descriptor fetch   The fetch runs and STATUS.IDLE reads 0
 picked in that cycle                         until its data has arrived
 Completion write error on one ring           Other rings continue
