@@ -19,6 +19,7 @@ module spb_ring_cq
   input  logic [NUM_RINGS-1:0][ RING_LOG2_MAX-1:0] cq_mask,
   input  logic [NUM_RINGS-1:0][ RING_LOG2_MAX-1:0] cq_head,
   input  logic [NUM_RINGS-1:0]                     cq_stopped,
+  input  logic [NUM_RINGS-1:0]                     cq_moved,
   output logic [NUM_RINGS-1:0][ RING_LOG2_MAX-1:0] cq_tail,
   output logic [NUM_RINGS-1:0][$clog2(CQ_DEPTH):0] held,
 
@@ -148,6 +149,12 @@ module spb_ring_cq
   // its head once they are in. A ring stopped with records in flight also
   // waits for them, so its next record takes its indices from the tail under
   // the ring's current size.
+  //
+  // A failed write can still have reached memory, with those after it, and
+  // software that follows the phase may have moved CQ_HEAD past them. issued
+  // counts the indices from the tail written at least once, and their
+  // rewrites skip the full check so the ring cannot stall at CQ_HEAD - 1. A
+  // new base or size brings the count back to the writes in flight.
   localparam int REC_DEPTH = 4;
   localparam int RW = $clog2(REC_DEPTH);
 
@@ -158,6 +165,8 @@ module spb_ring_cq
   logic    [NUM_RINGS-1:0] phase_q;
   rcount_t [NUM_RINGS-1:0] flight_q;
   rcount_t [NUM_RINGS-1:0] drop_q;
+  rcount_t [NUM_RINGS-1:0] tried_q;
+  logic    [NUM_RINGS-1:0] rewrite;
   logic    [NUM_RINGS-1:0] drain_q;
   qptr_t   [NUM_RINGS-1:0] issue_ptr_q;
   idx_t    [NUM_RINGS-1:0] issue_idx_q;
@@ -178,8 +187,8 @@ module spb_ring_cq
   assign rsp_drop = drop_q[rsp_ring] != '0;
   assign rsp_room = rsp_count_q != rcount_t'(REC_DEPTH);
 
-  // The tail counts modulo the size in effect, which software may lower while
-  // the ring is disabled, so it is reduced wherever it is used.
+  // The tail counts modulo the size in effect. A lower size reaches the tail
+  // register a cycle after the mask, so the mask is applied here too.
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
       cq_tail[r] = cq_tail_q[r] & cq_mask[r];
@@ -191,9 +200,10 @@ module spb_ring_cq
       next_ptr[r]   = flight_q[r] == '0 ? head_q[r] : issue_ptr_q[r];
       next_idx[r]   = flight_q[r] == '0 ? cq_tail[r] : issue_idx_q[r];
       next_phase[r] = flight_q[r] == '0 ? phase_q[r] : issue_phase_q[r];
+      rewrite[r]    = flight_q[r] < tried_q[r];
       ready[r] = qcount_t'(flight_q[r]) < count_q[r] && filled_q[r][next_ptr[r]] && !cq_stopped[r]
               && drop_q[r] == '0 && !drain_q[r]
-              && ((next_idx[r] + idx_t'(1)) & cq_mask[r]) != (cq_head[r] & cq_mask[r]);
+              && (rewrite[r] || ((next_idx[r] + idx_t'(1)) & cq_mask[r]) != (cq_head[r] & cq_mask[r]));
     end
   end
 
@@ -323,6 +333,7 @@ module spb_ring_cq
       phase_q       <= '1;
       flight_q      <= '0;
       drop_q        <= '0;
+      tried_q      <= '0;
       drain_q       <= '0;
       issue_ptr_q   <= '0;
       issue_idx_q   <= '0;
@@ -331,10 +342,18 @@ module spb_ring_cq
       for (int r = 0; r < NUM_RINGS; r++) begin
         logic issue_here;
         logic done_here;
+        logic pop_here;
         issue_here = issue && pick == ring_t'(unsigned'(r));
         done_here  = rec_done && rsp_ring == ring_t'(unsigned'(r));
+        pop_here   = done_here && !rsp_drop && !rec_err;
 
         flight_q[r] <= flight_q[r] + rcount_t'(issue_here) - rcount_t'(done_here);
+
+        if (cq_moved[r]) begin
+          tried_q[r] <= flight_q[r] + rcount_t'(issue_here) - rcount_t'(done_here);
+        end else if ((issue_here && !rewrite[r]) || pop_here) begin
+          tried_q[r] <= tried_q[r] + rcount_t'(issue_here && !rewrite[r]) - rcount_t'(pop_here);
+        end
 
         if (done_here && drop_q[r] != '0) begin
           drop_q[r] <= drop_q[r] - rcount_t'(1);
@@ -358,11 +377,14 @@ module spb_ring_cq
           end
         end
 
-        if (done_here && !rsp_drop && !rec_err) begin
+        // A smaller size drops the high tail bits for good
+        if (pop_here) begin
           cq_tail_q[r] <= (cq_tail_q[r] + idx_t'(1)) & cq_mask[r];
           if (((cq_tail_q[r] + idx_t'(1)) & cq_mask[r]) == '0) begin
             phase_q[r] <= !phase_q[r];
           end
+        end else if ((cq_tail_q[r] & ~cq_mask[r]) != '0) begin
+          cq_tail_q[r] <= cq_tail_q[r] & cq_mask[r];
         end
       end
     end

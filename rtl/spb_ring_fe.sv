@@ -189,6 +189,14 @@ module spb_ring_fe
   logic                 rec_written;
   logic                 rec_failed;
   ring_t                rec_ring;
+  logic [NUM_RINGS-1:0] cq_moved;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      cq_moved[r] = reg_write && reg_ring == ring_t'(unsigned'(r))
+                 && (reg_offset == RING_CQ_BASE_LO || reg_offset == RING_CQ_BASE_HI || reg_offset == RING_CQ_SIZE);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,6 +417,7 @@ module spb_ring_fe
     .cq_mask      (cq_mask),
     .cq_head      (cq_head_q),
     .cq_stopped   (cpl_err_q | ~ring_en_q),
+    .cq_moved     (cq_moved),
     .cq_tail      (cq_tail),
     .held         (held),
     .acc_push     (acc_fire),

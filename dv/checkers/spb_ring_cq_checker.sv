@@ -8,26 +8,31 @@ module spb_ring_cq_checker
   parameter int QW      = 4,
   parameter int ENTRY_W = 57
 ) (
-  input logic                                               clk,
-  input logic                                               rst_n,
-  input logic                                               acc_push,
-  input logic     [   RING_W-1:0]                           acc_ring,
-  input logic                                               cpl_valid,
-  input spb_cpl_t                                           cpl,
-  input logic                                               pop,
-  input logic     [   RING_W-1:0]                           pop_ring,
-  input logic     [NUM_RINGS-1:0][     QW-1:0]              head_q,
-  input logic     [NUM_RINGS-1:0][     QW-1:0]              fill_q,
-  input logic     [NUM_RINGS-1:0][       QW:0]              count_q,
-  input logic     [NUM_RINGS-1:0][(1<<QW)-1:0]              filled_q,
-  input logic     [NUM_RINGS-1:0][(1<<QW)-1:0][ENTRY_W-1:0] entry_q,
-  input logic     [    SEQ_W-1:0]                           record_seq,
-  input logic                                               rec_done,
-  input logic                                               rec_written,
-  input logic     [NUM_RINGS-1:0]                           cq_stopped,
-  input logic     [   RING_W-1:0]                           rec_ring,
-  input logic                                               rec_start,
-  input logic     [   RING_W-1:0]                           rec_pick
+  input logic                                                     clk,
+  input logic                                                     rst_n,
+  input logic                                                     acc_push,
+  input logic     [   RING_W-1:0]                                 acc_ring,
+  input logic                                                     cpl_valid,
+  input spb_cpl_t                                                 cpl,
+  input logic                                                     pop,
+  input logic     [   RING_W-1:0]                                 pop_ring,
+  input logic     [NUM_RINGS-1:0][           QW-1:0]              head_q,
+  input logic     [NUM_RINGS-1:0][           QW-1:0]              fill_q,
+  input logic     [NUM_RINGS-1:0][             QW:0]              count_q,
+  input logic     [NUM_RINGS-1:0][      (1<<QW)-1:0]              filled_q,
+  input logic     [NUM_RINGS-1:0][      (1<<QW)-1:0][ENTRY_W-1:0] entry_q,
+  input logic     [    SEQ_W-1:0]                                 record_seq,
+  input logic                                                     rec_done,
+  input logic                                                     rec_written,
+  input logic     [NUM_RINGS-1:0]                                 cq_stopped,
+  input logic     [   RING_W-1:0]                                 rec_ring,
+  input logic                                                     rec_start,
+  input logic     [   RING_W-1:0]                                 rec_pick,
+  input logic     [NUM_RINGS-1:0][              2:0]              flight_q,
+  input logic     [NUM_RINGS-1:0][              2:0]              tried_q,
+  input logic     [NUM_RINGS-1:0][RING_LOG2_MAX-1:0]              cq_tail_q,
+  input logic     [NUM_RINGS-1:0][RING_LOG2_MAX-1:0]              cq_mask,
+  input logic                                                     rewrite_full
 );
 
   localparam int DEPTH = 1 << QW;
@@ -108,6 +113,17 @@ module spb_ring_cq_checker
   assert property (@(posedge clk) disable iff (!rst_n) rec_start |-> !cq_stopped[rec_pick]);
 
   // ---------------------------------------------------------------------------
+  // Rewrites after a failed write, tail in range
+  // ---------------------------------------------------------------------------
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_tried
+    a_tried_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) flight_q[r] <= tried_q[r] && int'(tried_q[r]) <= 4);
+
+    a_tail_reduced :
+    assert property (@(posedge clk) disable iff (!rst_n) $stable(cq_mask[r]) |-> (cq_tail_q[r] & ~cq_mask[r]) == '0);
+  end
+
+  // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
   logic any_full;
@@ -124,5 +140,8 @@ module spb_ring_cq_checker
 
   c_ring_stopped :
   cover property (@(posedge clk) disable iff (!rst_n) |cq_stopped);
+
+  c_rewrite_full :
+  cover property (@(posedge clk) disable iff (!rst_n) rewrite_full);
 
 endmodule
