@@ -249,8 +249,9 @@ module spb_ring_fe
   // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     F_IDLE,
+    F_ADDR,
     F_CMD,
     F_DATA,
     F_HOLD
@@ -330,9 +331,12 @@ module spb_ring_fe
       case (fetch_state_q)
         F_IDLE: begin
           if (pick_any) begin
-            fetch_state_q  <= F_CMD;
+            fetch_state_q  <= F_ADDR;
             rr_q[top_prio] <= pick + ring_t'(1);
           end
+        end
+        F_ADDR: begin
+          fetch_state_q <= F_CMD;
         end
         F_CMD: begin
           if (desc_cmd_ready) begin
@@ -375,10 +379,14 @@ module spb_ring_fe
     end
   end
 
+  // The address add takes a cycle of its own after the pick, off the path
+  // from the enable input through the arbiter.
   always_ff @(posedge clk) begin
     if (fetch_state_q == F_IDLE && pick_any) begin
-      fetch_ring_q  <= pick;
-      desc_cmd_addr <= {sq_line_q[pick] + SQ_LINE'(sq_head_q[pick] & sq_mask[pick]), 5'b00000};
+      fetch_ring_q <= pick;
+    end
+    if (fetch_state_q == F_ADDR) begin
+      desc_cmd_addr <= {sq_line_q[fetch_ring_q] + SQ_LINE'(sq_head_q[fetch_ring_q] & sq_mask[fetch_ring_q]), 5'b00000};
     end
     if (desc_fire) begin
       desc_q[desc_beat_q] <= desc_data;
