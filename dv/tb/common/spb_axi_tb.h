@@ -15,7 +15,8 @@
 namespace tb {
 
 // In-order subordinate for ID 0 traffic. Write data reaches the memory only
-// with an OKAY response. Error rules answer bursts that touch [lo, hi).
+// with an OKAY response, unless an error rule says that it lands. Error rules
+// answer bursts that touch [lo, hi).
 template <typename Top>
 class AxiSlave {
  public:
@@ -24,13 +25,20 @@ class AxiSlave {
     uint64_t lo = 0;
     uint64_t hi = 0;
     int count = 1;      // bursts still to hit, negative for every burst
+    int how = SLVERR;
   };
+
+  // Write error kinds: SLVERR that misses memory, SLVERR that lands, and
+  // OKAY with a non-zero BID, which lands and which the block takes as an error
+  enum { SLVERR = 0, SLVERR_LANDS = 1, BAD_BID = 2 };
 
   AxiSlave(const std::string& test, Rng& rng) : test_(test), rng_(rng) {}
 
   int bp = 0;            // percent hold-off on every channel
   int max_latency = 8;   // extra cycles before data or a response
   int max_reads_seen = 0;
+  bool hold_b = false;   // keep every write response back
+  bool last_landed = false;   // the write passed to on_write reached memory
   std::vector<ErrorRule> rules;
 
   // Write burst with its response, after the B handshake
@@ -46,6 +54,14 @@ class AxiSlave {
     return it == mem_.end() ? uint8_t(0xEE) : it->second;
   }
   bool idle() const { return reads_.empty() && writes_.empty() && bresps_.empty(); }
+
+  // Writes to [lo, hi) whose data is in and whose response is owed
+  int responses_owed(uint64_t lo, uint64_t hi) const {
+    int owed = 0;
+    for (const Burst& b : bresps_)
+      if (b.addr >= lo && b.addr < hi) ++owed;
+    return owed;
+  }
 
   void drive(Top& top, uint64_t now) {
     top.axi_arready = !chance(rng_, bp);
@@ -65,11 +81,12 @@ class AxiSlave {
       top.axi_rresp = uint8_t(rb.resp);
       top.axi_rid = 0;
     }
-    if (!b_valid_ && !bresps_.empty() && bresps_.front().ready_at <= now && !chance(rng_, bp)) b_valid_ = true;
+    if (!b_valid_ && !hold_b && !bresps_.empty() && bresps_.front().ready_at <= now && !chance(rng_, bp))
+      b_valid_ = true;
     top.axi_bvalid = b_valid_;
     if (b_valid_) {
       top.axi_bresp = uint8_t(bresps_.front().resp);
-      top.axi_bid = 0;
+      top.axi_bid = bresps_.front().bad_id ? 1 : 0;
     }
   }
 
@@ -98,8 +115,11 @@ class AxiSlave {
       Burst wb;
       wb.addr = top.axi_awaddr;
       wb.beats = top.axi_awlen + 1;
-      wb.err = hit(true, wb.addr, wb.beats);
-      wb.resp = wb.err ? 2 : 0;
+      int how = SLVERR;
+      wb.err = hit(true, wb.addr, wb.beats, &how);
+      wb.resp = wb.err && how != BAD_BID ? 2 : 0;
+      wb.bad_id = wb.err && how == BAD_BID;
+      wb.lands = !wb.err || how != SLVERR;
       writes_.push_back(wb);
       if (writes_.size() + bresps_.size() > 9) fail(test_, "too many writes outstanding");
     }
@@ -124,8 +144,9 @@ class AxiSlave {
       b_valid_ = false;
       const Burst done = bresps_.front();
       bresps_.pop_front();
-      if (!done.err)
+      if (done.lands)
         for (size_t i = 0; i < done.data.size(); ++i) mem_[done.addr + i] = done.data[i];
+      last_landed = done.lands;
       if (on_write) on_write(done.addr, done.beats, done.err);
     }
   }
@@ -137,15 +158,18 @@ class AxiSlave {
     int done = 0;
     uint64_t ready_at = 0;
     bool err = false;
+    bool bad_id = false;
+    bool lands = true;
     int resp = 0;
     std::vector<uint8_t> data;
   };
 
-  bool hit(bool write, uint64_t addr, int beats) {
+  bool hit(bool write, uint64_t addr, int beats, int* how = nullptr) {
     const uint64_t end = addr + uint64_t(beats) * 16;
     for (ErrorRule& r : rules) {
       if (r.write != write || r.count == 0 || end <= r.lo || addr >= r.hi) continue;
       if (r.count > 0) --r.count;
+      if (how) *how = r.how;
       return true;
     }
     return false;

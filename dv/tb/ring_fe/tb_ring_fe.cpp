@@ -56,6 +56,7 @@ struct Options {
   int rd_old      = 0;
   int late        = 0;
   int abort_failed = 0;
+  int land = 1;             // cplland and cplfour: 1 SLVERR that lands, 2 OKAY with a non-zero BID
 };
 Options options;
 
@@ -158,6 +159,25 @@ struct Ring {
   bool stall = false;           // software stops reading the completion ring
   int consumed = 0;
   int records = 0;
+
+  // Record monitor: after a failed write, the responses of the later writes
+  // in flight are dropped until the rewrite of the failed index
+  bool dropping = false;
+  int drop_from = 0;
+  int dropped = 0;
+
+  // Software that follows the phase instead of the monitor
+  bool follow = false;
+  std::deque<int> unread;
+  int sw_head = 0;
+  int sw_phase = 1;
+  bool head_owed = false;
+  bool error_set = false;
+  bool clear_queued = false;
+  int beyond_tail = 0;          // records consumed beyond CQ_TAIL at the restart
+
+  int submit_limit = -1;
+  int submitted_total = 0;
 };
 Ring rings[kRings];
 
@@ -247,6 +267,7 @@ int main(int argc, char** argv) {
   options.rd_old = int(tb::plusarg(argc, argv, "rd_old", 0));
   options.late = int(tb::plusarg(argc, argv, "late", 0));
   options.abort_failed = int(tb::plusarg(argc, argv, "abort_failed", 0));
+  options.land = int(tb::plusarg(argc, argv, "land", 1));
   const std::string& mode = options.mode;
 
   // Slots 0-4 good (0-2 encodable), 5 good without pivots, 6 bad, 7 never committed
@@ -279,6 +300,14 @@ int main(int argc, char** argv) {
   }
   const int full_ring = 1;
   const int err_ring = 2;
+  const int resize_ring = 3;
+  const bool landing = mode == "cplland" || mode == "cplfour";
+  if (landing) rings[err_ring].follow = true;
+  if (mode == "cplfour") rings[err_ring].cq_log2 = 4;
+  if (mode == "resize") {
+    rings[resize_ring].cq_log2 = 3;
+    rings[resize_ring].submit_limit = 7;
+  }
   if (mode == "full") {
     rings[full_ring].cq_log2 = 2;
     rings[full_ring].prio = 3;
@@ -290,7 +319,7 @@ int main(int argc, char** argv) {
   int index = 0;
   std::vector<int> next_must_be_new(16, 0);
   for (int r = 0; r < kRings; ++r) {
-    const int count = mode == "arb" ? 12 : options.jobs;
+    const int count = mode == "arb" ? 12 : mode == "cplfour" && r != err_ring ? 0 : options.jobs;
     for (int i = 0; i < count; ++i) {
       Job j;
       j.index = index++;
@@ -428,10 +457,32 @@ int main(int argc, char** argv) {
   uint64_t quiet = 0;
   const int total = int(jobs.size());
   bool enabled = false;
+  bool hold_results = false;
+  int four_state = 0;
+  uint64_t four_since = 0;
+  int resize_state = 0;
+
+  // Record content against the model, phase included
+  auto check_record = [&](int r, const Job& j, uint64_t addr, int phase, const std::string& what) {
+    if (!j.result_made) tb::fail(test_name, what + " of job " + std::to_string(j.index) + " before its result");
+    const std::array<uint32_t, 4> want = spb::completion_record(j.cpl, j.seq, phase);
+    for (int w = 0; w < 4; ++w) {
+      uint32_t got = 0;
+      for (int b = 0; b < 4; ++b) got |= uint32_t(mem.peek(addr + uint64_t(w * 4 + b))) << (8 * b);
+      if (got != want[size_t(w)])
+        tb::fail(test_name, "ring " + std::to_string(r) + " " + what + " of job " + std::to_string(j.index) + " word " +
+                                std::to_string(w) + " is " + std::to_string(got) + ", model " +
+                                std::to_string(want[size_t(w)]));
+    }
+  };
 
   // A write-back belongs to the last stream on its process, since streams of
-  // different processes overlap. Completion records reach memory with an OKAY
-  // response.
+  // different processes overlap. A record counts at the OKAY response of its
+  // index. After a failed write, the responses of the ring's later writes in
+  // flight are dropped whatever they say, and the rewrite of the failed index
+  // ends the drop (Interface Specification, Section 4.4).
+  int dropped_records = 0;
+  int landed_failures = 0;
   mem.on_write = [&](uint64_t addr, int beats, bool err) {
     if (addr >= kHarqRegion && addr < kHarqRegion + 16 * 0x2000) {
       const int owner = last_on_proc[size_t((addr - kHarqRegion) / 0x2000)];
@@ -445,24 +496,43 @@ int main(int argc, char** argv) {
     Ring& g = rings[r];
     if (beats != 1) tb::fail(test_name, "completion record burst of more than one beat");
     const int index_at = int((addr - g.cq_base) / 16);
-    if (err) {
-      ++cpl_errors;
+    const bool landed = mem.last_landed;
+
+    // Dropped response of a later write
+    if (g.dropping && index_at != g.drop_from) {
+      const int offset = ++g.dropped;
+      const int expect = (g.drop_from + offset) % cq_size(g);
+      if (index_at != expect)
+        tb::fail(test_name, "ring " + std::to_string(r) + " dropped record at index " + std::to_string(index_at) +
+                                ", expected " + std::to_string(expect));
+      if (offset > 3) tb::fail(test_name, "more than three record responses dropped after a failed write");
+      if (size_t(offset) >= g.waiting.size()) tb::fail(test_name, "dropped record with no job waiting");
+      const int phase = g.drop_from + offset >= cq_size(g) ? g.phase ^ 1 : g.phase;
+      if (landed) check_record(r, jobs[size_t(g.waiting[size_t(offset)])], addr, phase, "record beyond CQ_TAIL");
+      ++dropped_records;
+      quiet = 0;
       return;
     }
+
     if (index_at != g.cq_next) tb::fail(test_name, "ring " + std::to_string(r) + " record at index " +
                                                   std::to_string(index_at) + ", expected " + std::to_string(g.cq_next));
+    if (g.dropping) {
+      if (g.error_set) tb::fail(test_name, "ring " + std::to_string(r) + " rewrote CQ_TAIL while CPL_ERROR was set");
+      g.dropping = false;
+      g.dropped = 0;
+    }
     if (g.waiting.empty()) tb::fail(test_name, "record with no job waiting on ring " + std::to_string(r));
     Job& j = jobs[size_t(g.waiting.front())];
-    if (!j.result_made) tb::fail(test_name, "record of job " + std::to_string(j.index) + " before its result");
-    const std::array<uint32_t, 4> want = spb::completion_record(j.cpl, j.seq, g.phase);
-    for (int w = 0; w < 4; ++w) {
-      uint32_t got = 0;
-      for (int b = 0; b < 4; ++b) got |= uint32_t(mem.peek(addr + uint64_t(w * 4 + b))) << (8 * b);
-      if (got != want[size_t(w)])
-        tb::fail(test_name, "ring " + std::to_string(r) + " record of job " + std::to_string(j.index) + " word " +
-                                std::to_string(w) + " is " + std::to_string(got) + ", model " +
-                                std::to_string(want[size_t(w)]));
+    if (landed) check_record(r, j, addr, g.phase, "record");
+    if (err) {
+      ++cpl_errors;
+      if (landed) ++landed_failures;
+      g.dropping = true;
+      g.drop_from = index_at;
+      g.dropped = 0;
+      return;
     }
+
     // Output buffer of a job with data
     if (j.cpl.status == spb::ST_CONVERGED || j.cpl.status == spb::ST_FAILED) {
       const std::vector<uint8_t> padded = spb::pad_to_beats(j.cpl.out);
@@ -489,7 +559,12 @@ int main(int argc, char** argv) {
     }
   };
 
-  while (records < total) {
+  auto unread_left = [&]() {
+    size_t left = 0;
+    for (const Ring& g : rings) left += g.unread.size();
+    return left;
+  };
+  while (records < total || unread_left() != 0) {
     const uint64_t now = bench.cycle();
 
     // Software: submissions, completion ring reads, error recovery
@@ -498,9 +573,11 @@ int main(int argc, char** argv) {
         Ring& g = rings[r];
         int room = sq_size(g) - 1 - int(g.submitted.size());
         bool added = false;
-        while (room > 0 && !g.to_submit.empty() && (mode != "arb" || !enabled)) {
+        while (room > 0 && !g.to_submit.empty() && (mode != "arb" || !enabled) &&
+               (g.submit_limit < 0 || g.submitted_total < g.submit_limit)) {
           const int idx = g.to_submit.front();
           g.to_submit.pop_front();
+          ++g.submitted_total;
           mem.poke(g.sq_base + uint64_t(g.sq_tail) * 32, descriptor(jobs[size_t(idx)]));
           g.sq_tail = (g.sq_tail + 1) % sq_size(g);
           g.submitted.push_back(idx);
@@ -510,12 +587,116 @@ int main(int argc, char** argv) {
         }
         if (added) reg_write(r, SQ_TAIL, uint32_t(g.sq_tail));
         const bool stuck = mode == "full" && r == full_ring && others_done_while_stuck == 0;
-        if (!stuck && g.consumed != g.records) {
+        if (g.follow && g.head_owed) {
+          reg_write(r, CQ_HEAD, uint32_t(g.sw_head));
+          g.head_owed = false;
+        } else if (!g.follow && !stuck && g.consumed != g.records) {
           g.consumed = g.records;
           reg_write(r, CQ_HEAD, uint32_t(g.cq_next));
         }
       }
     }
+    // Software that follows the phase consumes every record that reads with
+    // the phase it expects, at or beyond CQ_TAIL
+    for (int r = 0; r < kRings; ++r) {
+      Ring& g = rings[r];
+      if (!g.follow) continue;
+      const uint64_t at = g.cq_base + uint64_t(g.sw_head) * 16;
+      if ((mem.peek(at + 12) & 1) != g.sw_phase) continue;
+      if (g.unread.empty()) tb::fail(test_name, "ring " + std::to_string(r) + " record read with no job outstanding");
+      check_record(r, jobs[size_t(g.unread.front())], at, g.sw_phase, "record read by software");
+      g.unread.pop_front();
+      g.sw_head = (g.sw_head + 1) % cq_size(g);
+      if (g.sw_head == 0) g.sw_phase ^= 1;
+      g.head_owed = true;
+      quiet = 0;
+    }
+
+    // Four records in flight at the failed write: jobs held with the ring
+    // disabled, then all records issued while responses are held back
+    if (mode == "cplfour") {
+      Ring& g = rings[err_ring];
+      if (four_state == 0) {
+        g.submit_limit = 8;
+        hold_results = true;
+        four_state = 1;
+        four_since = now;
+      } else if (four_state == 1 && enabled && reg_ops.empty() &&
+                 (g.waiting.size() == 8 || (!g.waiting.empty() && now - four_since > 3000))) {
+        reg_ops.push_back(RegOp{true, ring_addr(err_ring, CTRL), uint32_t(g.prio) << 1, 0,
+                                [&](uint32_t) { four_state = 3; four_since = bench.cycle(); }});
+        four_state = 2;
+      } else if (four_state == 3) {
+        hold_results = false;
+        g.submit_limit = g.submitted_total;
+        bool settled = !res_presenting && !out_phase && mem.idle();
+        for (int idx : g.waiting) settled = settled && jobs[size_t(idx)].result_made;
+        if (!settled) four_since = now;
+        if (now - four_since > 300) {
+          if (g.waiting.size() < 4)
+            tb::fail(test_name, "testbench: " + std::to_string(g.waiting.size()) + " records held, four needed");
+          mem.rules.push_back({true, g.cq_base, g.cq_base + 0x10000, 1,
+                               options.land == 2 ? decltype(mem)::BAD_BID : decltype(mem)::SLVERR_LANDS});
+          mem.hold_b = true;
+          reg_write(err_ring, CTRL, 1u | uint32_t(g.prio) << 1);
+          four_state = 4;
+          four_since = now;
+        }
+      } else if (four_state == 4) {
+        if (mem.responses_owed(g.cq_base, g.cq_base + 0x10000) == 4) {
+          mem.hold_b = false;
+          g.submit_limit = -1;
+          four_state = 5;
+        } else if (now - four_since > 20000) {
+          tb::fail(test_name, "four record writes of the ring never in flight at once");
+        }
+      }
+    }
+
+    // CQ_SIZE: a shrink and a grow with nothing in flight, then a shrink that
+    // takes CQ_TAIL to 0, with the phase kept both times
+    if (mode == "resize" && reg_ops.empty()) {
+      Ring& g = rings[resize_ring];
+      const int want_records = resize_state == 0 ? 7 : 16;
+      if (resize_state < 2 && g.records == want_records && g.waiting.empty() && g.submitted.empty()) {
+        const int tail_before = g.cq_next;
+        const int phase_before = g.phase;
+        reg_write(resize_ring, CTRL, uint32_t(g.prio) << 1);
+        reg_read(resize_ring, CQ_TAIL, [&, tail_before](uint32_t v) {
+          if (int(v) != tail_before) tb::fail(test_name, "CQ_TAIL " + std::to_string(v) + " before the resize, expected " +
+                                                             std::to_string(tail_before));
+        });
+        reg_write(resize_ring, CQ_SIZE, 2u);
+        const int shrunk = tail_before % 4;
+        reg_read(resize_ring, CQ_TAIL, [&, shrunk](uint32_t v) {
+          if (int(v) != shrunk) tb::fail(test_name, "CQ_TAIL " + std::to_string(v) + " after a change to 4 entries, expected " +
+                                                        std::to_string(shrunk));
+        });
+        if (resize_state == 0) {
+          reg_write(resize_ring, CQ_SIZE, 3u);
+          reg_read(resize_ring, CQ_TAIL, [&, shrunk](uint32_t v) {
+            if (int(v) != shrunk)
+              tb::fail(test_name, "CQ_TAIL " + std::to_string(v) + " after a change to 4 entries and back to 8, expected " +
+                                      std::to_string(shrunk));
+          });
+        } else {
+          g.cq_log2 = 2;
+        }
+        // Software rewrites its record area with the phase it does not expect
+        for (int i = 0; i < cq_size(g); ++i) {
+          std::vector<uint8_t> blank(16, 0);
+          blank[12] = uint8_t(phase_before ^ 1);
+          mem.poke(g.cq_base + uint64_t(i) * 16, blank);
+        }
+        g.cq_next = shrunk;
+        g.consumed = g.records;
+        reg_write(resize_ring, CQ_HEAD, uint32_t(shrunk));
+        reg_write(resize_ring, CTRL, 1u | uint32_t(g.prio) << 1);
+        g.submit_limit = resize_state == 0 ? 16 : -1;
+        ++resize_state;
+      }
+    }
+
     if (!enabled && reg_ops.empty()) {
       bool all = true;
       for (int r = 0; r < kRings; ++r) all = all && (mode != "arb" || rings[r].to_submit.empty());
@@ -530,6 +711,11 @@ int main(int argc, char** argv) {
     }
     if (mode == "cplerr" && !cpl_error_armed && enabled) {
       mem.rules.push_back({true, rings[err_ring].cq_base, rings[err_ring].cq_base + 0x10000, 1});
+      cpl_error_armed = true;
+    }
+    if (mode == "cplland" && !cpl_error_armed && enabled) {
+      mem.rules.push_back({true, rings[err_ring].cq_base, rings[err_ring].cq_base + 0x10000, 1,
+                           options.land == 2 ? decltype(mem)::BAD_BID : decltype(mem)::SLVERR_LANDS});
       cpl_error_armed = true;
     }
 
@@ -632,7 +818,7 @@ int main(int argc, char** argv) {
     }
 
     // Results in order
-    if (!res_presenting && !out_phase && next_result < core_order.size()) {
+    if (!res_presenting && !out_phase && !hold_results && next_result < core_order.size()) {
       Job& j = jobs[size_t(core_order[next_result])];
       bool ready = !j.rec.copy_ok || j.stream_done;
       // A failed job aborted in the core holds its result for a while after the abort
@@ -748,6 +934,8 @@ int main(int argc, char** argv) {
       Ring& g = rings[j.ring];
       g.submitted.pop_front();
       g.waiting.push_back(j.index);
+      if (g.follow) g.unread.push_back(j.index);
+      if (mode == "cplfour" && four_state == 1) four_since = now;
       held_max[j.ring] = std::max(held_max[j.ring], int(g.waiting.size()));
       if (int(g.waiting.size()) > kRingJobs) tb::fail(test_name, "ring holds more than 16 jobs");
       const Slot& s = slots[j.slot];
@@ -940,6 +1128,7 @@ int main(int argc, char** argv) {
     }
     if ((evt >> 4) & 1) {
       cpl_error_seen = true;
+      rings[err_ring].error_set = true;
       cpl_error_records_before = rings[err_ring].records;
       if (!top.error_info_valid || (top.error_info & 0x1F) != (0x14u | uint32_t(err_ring)))
         tb::fail(test_name, "ERROR_INFO of a completion write error");
@@ -962,10 +1151,31 @@ int main(int argc, char** argv) {
         reg_read(err_ring, STATUS, [&](uint32_t v) {
           if ((v & 0x6u) != 0x6u) tb::fail(test_name, "STATUS of the failed ring lacks CPL_ERROR and stopped");
         });
-        reg_write(err_ring, STATUS, 2u);
+        reg_ops.push_back(RegOp{true, ring_addr(err_ring, STATUS), 2u, 0,
+                                [&](uint32_t) { rings[err_ring].error_set = false; }});
         cpl_error_cleared = true;
       }
     }
+    // Software has read every record that reached memory, moved CQ_HEAD past
+    // them and then clears CPL_ERROR once no write of the ring is owed
+    if (landing) {
+      Ring& g = rings[err_ring];
+      const uint64_t at = g.cq_base + uint64_t(g.sw_head) * 16;
+      const bool caught_up = (mem.peek(at + 12) & 1) != g.sw_phase;
+      if (g.error_set && !g.clear_queued && caught_up && !g.head_owed && reg_ops.empty() &&
+          mem.responses_owed(g.cq_base, g.cq_base + 0x10000) == 0) {
+        g.beyond_tail = (g.sw_head - g.cq_next + cq_size(g)) % cq_size(g);
+        reg_read(err_ring, STATUS, [&](uint32_t v) {
+          if ((v & 0x6u) != 0x6u) tb::fail(test_name, "STATUS of the failed ring lacks CPL_ERROR and stopped");
+        });
+        reg_ops.push_back(RegOp{true, ring_addr(err_ring, STATUS), 2u, 0, [&](uint32_t) {
+                                  rings[err_ring].error_set = false;
+                                  cpl_error_cleared = true;
+                                }});
+        g.clear_queued = true;
+      }
+    }
+
     if (mode == "full" && others_done_while_stuck == 0) {
       bool others = true;
       for (int r = 0; r < kRings; ++r)
@@ -1040,6 +1250,17 @@ int main(int argc, char** argv) {
     tb::fail(test_name, "no abort after a stream or after a result");
   if (mode == "descerr" && desc_errors != 1) tb::fail(test_name, "descriptor error not reported once");
   if (mode == "cplerr" && (cpl_errors != 1 || !cpl_error_cleared)) tb::fail(test_name, "completion write error not seen");
+  if (landing) {
+    const Ring& g = rings[err_ring];
+    if (cpl_errors != 1 || landed_failures != 1 || !cpl_error_cleared)
+      tb::fail(test_name, std::to_string(cpl_errors) + " completion write errors, " + std::to_string(landed_failures) +
+                              " landed, expected one that landed and a restart");
+    if (g.beyond_tail < 1) tb::fail(test_name, "no record was read at or beyond CQ_TAIL before the restart");
+    if (mode == "cplfour" && (g.beyond_tail != 4 || dropped_records != 3))
+      tb::fail(test_name, std::to_string(g.beyond_tail) + " records read beyond CQ_TAIL and " +
+                              std::to_string(dropped_records) + " responses dropped, expected 4 and 3");
+  }
+  if (mode == "resize" && resize_state != 2) tb::fail(test_name, "the resizes did not run");
   if (mode == "full" && held_max[full_ring] != kRingJobs) tb::fail(test_name, "full ring did not reach 16 held jobs");
 
   // Final register state
@@ -1077,6 +1298,9 @@ int main(int argc, char** argv) {
               "%d reads outstanding at most, %llu cycles\n",
               total, records, held_max[0], held_max[1], held_max[2], held_max[3], data_errors, harq_read_errors,
               core_aborts_after_stream, aborts_in_write_back, aborts_after_result, failed_aborts, mem.max_reads_seen, (unsigned long long)bench.cycle());
+  if (landing)
+    std::printf("%d records read beyond CQ_TAIL at the restart, %d responses dropped\n", rings[err_ring].beyond_tail,
+                dropped_records);
   std::printf("PASS %s\n", test_name.c_str());
   return 0;
 }
