@@ -241,6 +241,21 @@ def shuffled(items, seed):
     return result.stdout.split()
 
 
+def every_rtl_file():
+    """Every SystemVerilog file under rtl/, listed in a build or not."""
+    return sorted(str(path) for path in Path("rtl").glob("*.sv"))
+
+
+def find_text(text):
+    """Every file and line of the RTL whose stripped text is exactly text."""
+    found = []
+    for name in every_rtl_file():
+        for number, line in enumerate(Path(name).read_text().splitlines(), start=1):
+            if line.strip() == text:
+                found.append((name, number))
+    return found
+
+
 def rtl_files():
     """Every hand-written RTL file of the shipped builds."""
     names = set()
@@ -301,6 +316,10 @@ def retire(options):
         row = rows.get(ident)
         if row is None:
             raise SystemExit(f"{ident}: not in {TABLE}")
+        elsewhere = find_text(row.old)
+        if elsewhere:
+            places = ", ".join(f"{name}:{number}" for name, number in elsewhere)
+            raise SystemExit(f"{ident}: its line is still in the RTL at {places}, so it stays (mutants.py relocate {ident})")
         if where_now(row).startswith(("line gone", f"{row.file} is gone")):
             reason = "line gone"
         elif outcomes.get(ident) == "build":
@@ -316,6 +335,66 @@ def retire(options):
     return 0
 
 
+def last_committed_row(ident):
+    """The newest committed text of a row, from the table's history."""
+    commits = subprocess.run(["git", "log", "--format=%H", "--", str(TABLE)], capture_output=True, text=True,
+                             check=False)
+    if commits.returncode != 0:
+        raise SystemExit(f"git log of {TABLE} failed: {commits.stderr.strip()}")
+    for commit in commits.stdout.split():
+        shown = subprocess.run(["git", "show", f"{commit}:{TABLE}"], capture_output=True, text=True, check=False)
+        for raw in shown.stdout.splitlines():
+            fields = raw.split("\t")
+            if fields[0] == ident and len(fields) == len(COLUMNS) and fields[2].isdigit():
+                return Row(fields[0], fields[1], int(fields[2]), fields[3], unescape(fields[4]), unescape(fields[5]),
+                           fields[6], fields[7], fields[8], fields[9])
+    raise SystemExit(f"{ident}: no committed version of the row in the history of {TABLE}")
+
+
+def relocate(options):
+    """Point rows at the line that now holds their old text, in whatever RTL
+    file it is. A row that left the table as line gone while its text was
+    still in the RTL is put back from the table's history. The row's text,
+    test and class are kept; it goes back to drawn, out of CI, until a run
+    records its result."""
+    rows = {row.id: row for row in read_table(TABLE)}
+    text = TABLE.read_text()
+    lines = text.splitlines(keepends=True)
+    for ident in options.ids:
+        row = rows.get(ident)
+        comment = re.compile(rf"^# {re.escape(ident)} (\S+):(\d+) left the table: line gone$")
+        retired = [index for index, raw in enumerate(lines) if comment.match(raw)]
+        if row is None and not retired:
+            raise SystemExit(f"{ident}: neither in {TABLE} nor retired there as line gone")
+        if row is None:
+            row = last_committed_row(ident)
+        elif not where_now(row):
+            raise SystemExit(f"{ident}: its line still reads its old text at {row.file}:{row.line}")
+        found = find_text(row.old)
+        if options.at:
+            found = [place for place in found if f"{place[0]}:{place[1]}" == options.at]
+        if len(found) != 1:
+            places = ", ".join(f"{name}:{number}" for name, number in found) or "nowhere"
+            raise SystemExit(f"{ident}: its old text is at {places}; one place is needed (--at <file>:<line>)")
+        name, number = found[0]
+        moved = Row(row.id, name, number, row.klass, row.old, row.new, row.test, "drawn", "no",
+                    f"Relocated from {row.file}:{row.line}, to be run again.")
+        entry = "\t".join(moved.fields()) + "\n"
+        if retired:
+            lines[retired[0]] = entry
+        else:
+            lines = [entry if raw.split("\t", 1)[0] == ident else raw for raw in lines]
+        print(f"{ident} {row.file}:{row.line} -> {name}:{number}, drawn until its next run")
+    TABLE.write_text("".join(lines))
+    return 0
+
+
+def committed(row):
+    """The row reads the same in the table at HEAD."""
+    shown = subprocess.run(["git", "show", f"HEAD:{TABLE}"], capture_output=True, text=True, check=False)
+    return shown.returncode == 0 and "\t".join(row.fields()) in shown.stdout.splitlines()
+
+
 # -----------------------------------------------------------------------------
 # Run
 # -----------------------------------------------------------------------------
@@ -323,14 +402,16 @@ def where_now(row):
     """Empty when the row's line still reads its old text, otherwise what
     became of it."""
     target = Path(row.file)
+    if target.is_file():
+        lines = [line.strip() for line in target.read_text().splitlines()]
+        if row.line <= len(lines) and lines[row.line - 1] == row.old:
+            return ""
+    found = find_text(row.old)
+    if found:
+        places = ", ".join(f"{name}:{number}" for name, number in found)
+        return f"moved to {places}, mutants.py relocate {row.id}"
     if not target.is_file():
         return f"{row.file} is gone"
-    lines = [line.strip() for line in target.read_text().splitlines()]
-    if row.line <= len(lines) and lines[row.line - 1] == row.old:
-        return ""
-    found = [number for number, line in enumerate(lines, start=1) if line == row.old]
-    if found:
-        return f"moved to line {', '.join(map(str, found))}, update the row"
     return f"line gone, the row leaves the table"
 
 
@@ -409,6 +490,9 @@ def run(options):
         if stale:
             print(f"FAIL {where}: {stale}")
             failed += 1
+        elif row.status == "drawn" and not committed(row):
+            print(f"FAIL {where}: a drawn row runs only once it is committed as drawn")
+            failed += 1
         elif row.status == "equivalent":
             print(f"EQUIVALENT {where}: not simulated, proved by its miter")
         elif baseline.get(row.test, {}).get("category") != "pass":
@@ -455,6 +539,9 @@ def record(ident, status):
         fields = raw.rstrip("\n").split("\t")
         if fields[0] == ident and len(fields) == len(COLUMNS):
             fields[7], fields[8] = status, "yes"
+            moved = re.match(r"Relocated from (\S+), to be run again\.$", fields[9])
+            if moved:
+                fields[9] = f"Relocated from {moved.group(1)}, then {status} at its new line."
             lines[index] = "\t".join(fields) + "\n"
     TABLE.write_text("".join(lines))
 
@@ -502,11 +589,16 @@ def main():
     cores = os.cpu_count() or 2
     run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("SPB_JOBS", max(1, min(4, cores // 2)))))
 
+    relocate_parser = commands.add_parser(
+        "relocate", help="point rows, or rows retired as line gone, at the line that now holds their old text")
+    relocate_parser.add_argument("ids", nargs="+")
+    relocate_parser.add_argument("--at", help="<file>:<line> when the old text is found in several places")
+
     commands.add_parser("check", help="report rows whose line no longer matches")
 
     options = parser.parse_args()
     os.chdir(ROOT)
-    handlers = {"draw": draw, "retire": retire, "run": run, "check": check}
+    handlers = {"draw": draw, "retire": retire, "relocate": relocate, "run": run, "check": check}
     return handlers[options.command](options)
 
 
