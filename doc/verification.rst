@@ -202,6 +202,7 @@ The unit requirements of the statement of work are listed below.
    * - Four rings with priorities, one completion queue each
      - Interface Specification, Sections 4.2 and 4.3
      - rings_priority_offload, ring_arbitration, ring_full_cq, ring_cpl_error,
+       ring_cpl_error_landed, ring_cpl_error_bid, ring_cpl_error_four, ring_cq_resize,
        rings_cq_full_offload
      - passes
    * - Burst header parser with backpressure
@@ -457,7 +458,17 @@ follows.
      - passes
    * - CQ_SIZE write and a record write in flight
      - cq_size_in_flight_offload (growing and shrinking with a record in flight, and
-       shrinking below CQ_TAIL with none)
+       shrinking below CQ_TAIL with none), ring_cq_resize (a shrink and a grow with
+       nothing in flight, and a shrink that takes CQ_TAIL to 0, with the phase kept)
+     - passes
+   * - Completion write error and later record writes of the ring in flight
+     - ring_cpl_error_four (the failed write and three later ones land, and the three
+       OKAY responses are dropped)
+     - passes
+   * - CPL_ERROR cleared after software consumed records beyond CQ_TAIL
+     - ring_cpl_error_landed (SLVERR that lands), ring_cpl_error_bid (OKAY with a
+       non-zero BID), ring_cpl_error_four (four records), each with software that
+       follows the phase
      - passes
    * - CTRL.ENABLE cleared and a descriptor fetch picked in that cycle
      - status_idle_disable_offload (CTRL.ENABLE cleared at 16 offsets from a failed
