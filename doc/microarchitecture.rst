@@ -777,6 +777,17 @@ dropped, and the ring issues again from its head once they are in. A ring that i
 with writes in flight also waits for them before its next record, so the next record
 takes its index from CQ_TAIL under the size programmed at that time.
 
+Each ring also counts the indices from CQ_TAIL that have been issued at least once.
+After a failed write that count stays above the writes in flight, and the rewrites of
+those indices skip the full check against CQ_HEAD, because software may already have
+consumed them. A write to CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE sets the count back to the
+writes in flight. The CQ_TAIL register drops the bits above a smaller size in the cycle
+after the size changes, and the read path masks it in that cycle.
+
+The descriptor fetcher registers the ring it picks and forms the read address in the
+next cycle, so the address add is off the path from the enable input through the
+arbiter.
+
 6.5 HARQ streams
 ----------------
 
