@@ -40,6 +40,11 @@ module spb_vn_chain
 
   localparam logic [COUNT_W-1:0] COUNT_ONE = COUNT_W'(1);
 
+  // The chain holds at least one sibling beyond the first
+  if (COL_DEG_MAX < 3) begin : g_col_deg_check
+    $error("spb_vn_chain: COL_DEG_MAX %0d, at least 3 expected", COL_DEG_MAX);
+  end
+
   // ---------------------------------------------------------------------------
   // Engine input
   // ---------------------------------------------------------------------------
@@ -90,10 +95,14 @@ module spb_vn_chain
     end
   end
 
+  // Each chain step moves the siblings left down by one. The last entry is
+  // left as it is, because no step reads it after the shift.
   always_ff @(posedge clk) begin
     if (engine_accept) begin
       if (chain_busy_q) begin
-        chain_sibling_q[0] <= chain_sibling_q[1];
+        for (int i = 0; i < SIBLINGS - 2; i++) begin
+          chain_sibling_q[i] <= chain_sibling_q[i+1];
+        end
       end else begin
         chain_sibling_q <= edge_sibling[SIBLINGS-1:1];
         chain_cfg_q     <= edge_cfg;
