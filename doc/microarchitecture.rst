@@ -166,7 +166,23 @@ decoding without it and return their pages, and no frame needs more than 27 page
 from aborted frames waiting to return their pages, at most one frame holds part of a
 group.
 
+Each frame identifier steps through the states below in the frame table. The mapped
+mark is kept beside the state, because the C2V group is served from the stage grant on
+while the frame is formed, staged or decoding.
+
+================  ==============================================================
+State             Frame
+================  ==============================================================
+FRAME_FREE        Holds no job
+FRAME_CHAN_WAIT   Accepted, waits in the staging order for its channel group
+FRAME_FORMING     Taken by the former
+FRAME_STAGED      Formed, waits for a decoding slot
+FRAME_DECODE      Holds a decoding slot
+FRAME_DONE        Result fixed, pages and copy reference going back
+================  ==============================================================
+
 A frame returns its pages when it finishes decoding or is aborted before it decodes.
+The page return (``spb_page_return``) holds the frames still to return their pages.
 Every page whose owner is that frame goes back to the map in one cycle, frames one per
 cycle and in any order. The allocator withdraws the C2V group of a frame as soon as the
 frame is aborted or its pages are marked for return, and moves to the channel group of

@@ -91,11 +91,15 @@ module spb_frame_table
   localparam logic [MSG_AW:0] PAGE_ROUND = (MSG_AW + 1)'(MSG_PAGE_WORDS - 1);
   localparam int PAGE_SHIFT = $clog2(MSG_PAGE_WORDS);
 
-  typedef enum logic [1:0] {
-    FR_FREE   = 2'd0,
-    FR_LIVE   = 2'd1,
-    FR_DECODE = 2'd2,
-    FR_DONE   = 2'd3
+  // Life of a frame. The C2V group is served from the stage grant on, beside
+  // the former, and its mapped mark is kept apart (mapped_q).
+  typedef enum logic [2:0] {
+    FRAME_FREE      = 3'd0,
+    FRAME_CHAN_WAIT = 3'd1,
+    FRAME_FORMING   = 3'd2,
+    FRAME_STAGED    = 3'd3,
+    FRAME_DECODE    = 3'd4,
+    FRAME_DONE      = 3'd5
   } frame_state_e;
 
   // ---------------------------------------------------------------------------
@@ -112,7 +116,8 @@ module spb_frame_table
   spb_cause_e      [NUM_FRAMES-1:0]                 llr_cause_q;
   logic            [NUM_FRAMES-1:0]                 aborted_q;
   logic            [NUM_FRAMES-1:0]                 rel_pend_q;
-  logic            [NUM_FRAMES-1:0]                 page_pend_q;
+  logic            [NUM_FRAMES-1:0]                 page_pend;
+  logic            [NUM_FRAMES-1:0]                 page_end;
 
   // ---------------------------------------------------------------------------
   // Job order
@@ -144,11 +149,14 @@ module spb_frame_table
   logic [FRAME_W-1:0]     stage_head;
   logic                   stage_fire;
   logic                   alloc_ready;
-  logic [NUM_FRAMES-1:0]  page_pick;
-  logic [NUM_FRAMES-1:0]  page_hold;
   logic                   c2v_busy;
   logic [FRAME_W-1:0]     c2v_frame;
   logic                   c2v_drop;
+  logic                   c2v_returning;
+  logic                   c2v_orphan;
+  logic [PAGE_CNT_W-1:0]  stage_pages;
+  logic [PAGE_CNT_W-1:0]  stage_chan_pages;
+  logic [MSG_PAGE_W-1:0]  stage_c2v_pages;
   logic                   c2v_done_valid;
   logic [FRAME_W-1:0]     c2v_done_frame;
   logic                   page_free_valid;
@@ -163,7 +171,7 @@ module spb_frame_table
     free_any   = 1'b0;
     free_frame = '0;
     for (int f = NUM_FRAMES - 1; f >= 0; f--) begin
-      if (state_q[f] == FR_FREE) begin
+      if (state_q[f] == FRAME_FREE) begin
         free_any   = 1'b1;
         free_frame = FRAME_W'(unsigned'(f));
       end
@@ -252,13 +260,18 @@ module spb_frame_table
     .pop_data  (stage_head)
   );
 
+  // The C2V group takes the pages ahead of the channel group
+  assign stage_pages      = pages_q[stage_head];
+  assign stage_chan_pages = chan_pages_q[stage_head];
+  assign stage_c2v_pages  = MSG_PAGE_W'(stage_pages - stage_chan_pages);
+
   spb_page_alloc u_pages (
     .clk           (clk),
     .rst_n         (rst_n),
     .req_valid     (stage_head_valid),
     .req_frame     (stage_head),
-    .req_first     (MSG_PAGE_W'(pages_q[stage_head] - chan_pages_q[stage_head])),
-    .req_pages     (pages_q[stage_head]),
+    .req_first     (stage_c2v_pages),
+    .req_pages     (stage_pages),
     .grant_valid   (alloc_ready),
     .grant_take    (stage_fire),
     .c2v_busy      (c2v_busy),
@@ -277,7 +290,9 @@ module spb_frame_table
   // The C2V group of a frame that returns its pages, or of an aborted frame
   // that has not taken a slot, is withdrawn. An aborted frame in a slot keeps
   // its group, because its staged layer must still issue before the slot seals.
-  assign c2v_drop = c2v_busy && (page_pend_q[c2v_frame] || (aborted_q[c2v_frame] && state_q[c2v_frame] != FR_DECODE));
+  assign c2v_returning = page_pend[c2v_frame];
+  assign c2v_orphan    = aborted_q[c2v_frame] && (state_q[c2v_frame] != FRAME_DECODE);
+  assign c2v_drop      = c2v_busy && (c2v_returning || c2v_orphan);
 
   assign stage_valid = stage_head_valid && alloc_ready && input_queue_ready;
   assign stage_fire  = stage_valid && stage_ready;
@@ -407,8 +422,10 @@ module spb_frame_table
   // ---------------------------------------------------------------------------
   // Frame state updates
   // ---------------------------------------------------------------------------
-  logic [MSG_AW:0] job_words;
-  logic [MSG_AW:0] chan_words;
+  logic [MSG_AW:0]   job_words;
+  logic [MSG_AW:0]   chan_words;
+  logic [MSG_AW-1:0] base_frame_words;
+  logic [MSG_AW-1:0] base_chan_words;
 
   assign job_words  = ((MSG_AW + 1)'(job_hdr.n) + (MSG_AW + 1)'(job_hdr.edges)) << (job_hdr.nm > NM_NARROW);
   assign chan_words = (MSG_AW + 1)'(job_hdr.n) << (job_hdr.nm > NM_NARROW);
@@ -433,39 +450,62 @@ module spb_frame_table
     end
   end
 
-  // Pages go back when a frame ends, one frame per cycle. No message of a
-  // finished frame is read again, because the output reads the decision buffer.
-  // No frame's pages go back while the allocator still takes pages for it,
-  // because a page taken in the cycle of the owner compare would never return
+  assign base_frame_words = MSG_AW'((MSG_AW + 1)'(pages_q[base_frame_q]) << PAGE_SHIFT);
+  assign base_chan_words  = MSG_AW'(info_q[base_frame_q].n) << info_q[base_frame_q].cfg.wide;
+
+  // Pages go back when a frame ends. No message of a finished frame is read
+  // again, because the output reads the decision buffer.
   always_comb begin
-    page_hold = '0;
-    if (c2v_busy) begin
-      page_hold[c2v_frame] = 1'b1;
+    page_end = '0;
+    if (done_fire && (done_abort || done_bad_poly)) begin
+      page_end[done_frame] = 1'b1;
     end
-    page_pick       = (page_pend_q & ~page_hold) & (~(page_pend_q & ~page_hold) + 1'b1);
-    page_free_frame = '0;
-    for (int f = 0; f < NUM_FRAMES; f++) begin
-      if (page_pick[f]) begin
-        page_free_frame = page_free_frame | FRAME_W'(unsigned'(f));
+    if (assign_fire && aborted_q[ready_frame]) begin
+      page_end[ready_frame] = 1'b1;
+    end
+    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+      if (slot_done[s]) begin
+        page_end[slot_frame_q[s]] = 1'b1;
+      end
+      if (slot_done_old[s]) begin
+        page_end[slot_old_frame_q[s]] = 1'b1;
       end
     end
   end
 
-  assign page_free_valid = (page_pick != '0);
+  spb_page_return #(
+    .FRAMES(NUM_FRAMES)
+  ) u_returns (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .end_frames(page_end),
+    .c2v_busy  (c2v_busy),
+    .c2v_frame (c2v_frame),
+    .pend      (page_pend),
+    .free_valid(page_free_valid),
+    .free_frame(page_free_frame)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < NUM_FRAMES; f++) begin
-        state_q[f] <= FR_FREE;
+        state_q[f] <= FRAME_FREE;
       end
-      aborted_q   <= '0;
-      rel_pend_q  <= '0;
-      page_pend_q <= '0;
-      mapped_q    <= '0;
+      aborted_q  <= '0;
+      rel_pend_q <= '0;
+      mapped_q   <= '0;
     end else begin
-      page_pend_q <= page_pend_q & ~page_pick;
+
+      // Steps while staging, overridden by the ends below
+      if (stage_fire && state_q[stage_head] == FRAME_CHAN_WAIT) begin
+        state_q[stage_head] <= FRAME_FORMING;
+      end
+      if (done_fire && !done_abort && !done_bad_poly && state_q[done_frame] == FRAME_FORMING) begin
+        state_q[done_frame] <= FRAME_STAGED;
+      end
+
       if (job_fire && job_frame) begin
-        state_q[free_frame]   <= FR_LIVE;
+        state_q[free_frame]   <= FRAME_CHAN_WAIT;
         aborted_q[free_frame] <= job_aborted;
         mapped_q[free_frame]  <= 1'b0;
       end
@@ -473,29 +513,25 @@ module spb_frame_table
         mapped_q[c2v_done_frame] <= 1'b1;
       end
       if (done_fire && (done_abort || done_bad_poly)) begin
-        state_q[done_frame]     <= FR_DONE;
-        rel_pend_q[done_frame]  <= 1'b1;
-        page_pend_q[done_frame] <= 1'b1;
+        state_q[done_frame]    <= FRAME_DONE;
+        rel_pend_q[done_frame] <= 1'b1;
       end
       if (assign_fire) begin
         if (aborted_q[ready_frame]) begin
-          state_q[ready_frame]     <= FR_DONE;
-          rel_pend_q[ready_frame]  <= 1'b1;
-          page_pend_q[ready_frame] <= 1'b1;
+          state_q[ready_frame]    <= FRAME_DONE;
+          rel_pend_q[ready_frame] <= 1'b1;
         end else begin
-          state_q[ready_frame] <= FR_DECODE;
+          state_q[ready_frame] <= FRAME_DECODE;
         end
       end
       for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
         if (slot_done[s]) begin
-          state_q[slot_frame_q[s]]     <= FR_DONE;
-          rel_pend_q[slot_frame_q[s]]  <= 1'b1;
-          page_pend_q[slot_frame_q[s]] <= 1'b1;
+          state_q[slot_frame_q[s]]    <= FRAME_DONE;
+          rel_pend_q[slot_frame_q[s]] <= 1'b1;
         end
         if (slot_done_old[s]) begin
-          state_q[slot_old_frame_q[s]]     <= FR_DONE;
-          rel_pend_q[slot_old_frame_q[s]]  <= 1'b1;
-          page_pend_q[slot_old_frame_q[s]] <= 1'b1;
+          state_q[slot_old_frame_q[s]]    <= FRAME_DONE;
+          rel_pend_q[slot_old_frame_q[s]] <= 1'b1;
         end
       end
       if (frame_rel) begin
@@ -506,7 +542,7 @@ module spb_frame_table
         end
       end
       if (out_free && head_frame_job) begin
-        state_q[head_frame] <= FR_FREE;
+        state_q[head_frame] <= FRAME_FREE;
       end
 
       for (int i = 0; i < ORDER_DEPTH; i++) begin
@@ -541,8 +577,7 @@ module spb_frame_table
       llr_cause_q[free_frame]        <= CAUSE_NONE;
     end
     if (base_valid_q) begin
-      info_q[base_frame_q].chan_base <= MSG_AW'((MSG_AW + 1)'(pages_q[base_frame_q]) << PAGE_SHIFT)
-                                      - (MSG_AW'(info_q[base_frame_q].n) << info_q[base_frame_q].cfg.wide);
+      info_q[base_frame_q].chan_base <= base_frame_words - base_chan_words;
     end
     if (llr_fire && llr_end && llr_abort && input_valid) begin
       llr_cause_q[input_frame] <= llr_cause;
@@ -633,8 +668,8 @@ module spb_frame_table
 
   assign out_valid     = (ord_count_q != '0) && !head_started_q
                       && (!head_frame_job
-                          || (state_q[head_frame] == FR_DONE && !rel_pend_q[head_frame]
-                              && !page_pend_q[head_frame]));
+                          || (state_q[head_frame] == FRAME_DONE && !rel_pend_q[head_frame]
+                              && !page_pend[head_frame]));
   assign out_job       = head_job;
   assign out_has_frame = head_frame_job;
   assign out_frame     = head_frame;

@@ -54,6 +54,7 @@ rtl/spb_cn_array.sv
 rtl/spb_decision.sv
 rtl/spb_syndrome.sv
 rtl/spb_msg_mem.sv
+rtl/spb_page_return.sv
 rtl/spb_page_alloc.sv
 rtl/spb_frame_table.sv
 rtl/spb_edge_fetch.sv

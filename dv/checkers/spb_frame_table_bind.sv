@@ -8,7 +8,7 @@ bind spb_frame_table spb_frame_table_checker u_frame_table_checker (
   .job_fire       (job_fire),
   .job_frame      (job_frame),
   .free_frame     (free_frame),
-  .page_pend_q    (page_pend_q),
+  .page_pend_q    (page_pend),
   .mapped_q       (mapped_q),
   .aborted_q      (aborted_q),
   .page_free_valid(page_free_valid),

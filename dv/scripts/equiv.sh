@@ -10,7 +10,8 @@
 # are flattened, matched by signal name and proved by induction. Extra pairs
 # "<old signal> <new signal>" tie registers whose name or encoding changed.
 # A file given as <file>=<copy> takes the new side from the copy, which is
-# how a planted difference is checked to fail.
+# how a planted difference is checked to fail. A file given as +<file> is
+# read on the new side only (a bound module that states such a signal).
 set -uo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -26,9 +27,14 @@ shift 2
 
 files=()
 new_files=()
+extra_files=()
 while [[ $# -gt 0 && $1 != -- ]]; do
-  files+=("${1%%=*}")
-  new_files+=("${1#*=}")
+  if [[ $1 == +* ]]; then
+    extra_files+=("${1#+}")
+  else
+    files+=("${1%%=*}")
+    new_files+=("${1#*=}")
+  fi
   shift
 done
 [[ ${1:-} == -- ]] && shift
@@ -82,7 +88,7 @@ script=$work/equiv.ys
   echo "memory_map"
   echo "rename ${top}_old gold"
   echo "design -stash gold"
-  echo "read_slang --top ${top} ${keep[*]} ${new_files[*]}"
+  echo "read_slang --top ${top} ${keep[*]} ${new_files[*]} ${extra_files[*]}"
   echo "prep -flatten -top ${top}"
   echo "memory -nomap"
   echo "memory_map"
@@ -92,12 +98,14 @@ script=$work/equiv.ys
   echo "design -copy-from gate -as gate gate"
   echo "async2sync"
   echo "equiv_make gold gate equiv"
+  echo "hierarchy -top equiv"
+  echo "cd equiv"
   i=0
   while [[ $i -lt ${#pairs[@]} ]]; do
-    echo "equiv_add -try ${pairs[$i]} ${pairs[$((i + 1))]}"
+    echo "equiv_add ${pairs[$i]}_gold ${pairs[$((i + 1))]}_gate"
     i=$(( i + 2 ))
   done
-  echo "hierarchy -top equiv"
+  echo "cd .."
   echo "equiv_simple -seq 5"
   echo "equiv_induct -seq 5"
   echo "equiv_status -assert"
