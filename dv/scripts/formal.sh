@@ -43,6 +43,8 @@ checks=(
   "sorter     sat_cover"
   "enc_start  prove"
   "enc_start  cover"
+  "page_alloc prove"
+  "page_alloc cover"
 )
 
 status=0
