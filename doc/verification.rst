@@ -173,6 +173,20 @@ The invariants of the statement of work and their checks are listed below.
      - pm_commit_race, pm_r2_back_to_back_commit, commit_refusals,
        corner_commit_mid_frame, refcount.sby
      - passes
+   * - No message page is owned by two frames, pages go back only from a finished frame,
+       and C2V groups are served in job order
+     - Microarchitecture, Section 2.1
+     - The frame table and allocator checkers in every test of the decoder core and both
+       tops. page_alloc.sby proves the allocator with the frame table's page return at
+       four pages and four frames in make formal
+     - passes
+   * - A frame that takes a decoding slot is mapped or ends, and an aborted frame leaves
+       its slot within 2,048 cycles of the abort
+     - Microarchitecture, Section 2.1
+     - Frame table checker (a_slot_mapping, a_leave_mapped, a_abort_leave).
+       dec_core_stage_abort_sweep_a to _d abort a frame at every cycle from its slot grant to
+       its mapped mark
+     - passes
    * - Every accepted job completes exactly once, in order per queue, with a status
      - Interface Specification, Sections 4.2 and 5.2
      - The scoreboard fails on a record or packet with no job outstanding and on any
@@ -412,9 +426,12 @@ The corner cases of the statement of work and the reset rules are listed below.
      - passes
    * - A frame that holds only its channel pages is aborted, or the core is reset while
        frames stage and map their pages
-     - dec_core_stage_abort_channel, dec_core_stage_reset (decoder core only)
-     - partly. The resets fall at five chosen cycles, and the aborts at three points of
-       the staging and one in a slot
+     - dec_core_stage_abort_channel, dec_core_stage_abort_sweep_a to _d,
+       dec_core_stage_reset
+       (decoder core only)
+     - partly. The resets fall at five chosen cycles. The aborts are placed on the C2V
+       wait, the former's done and the slot grant, and the sweep aborts a frame at every
+       cycle from its slot grant to its mapped mark
 
 The simultaneous requests of the Interface Specification, Section 8, are covered as
 follows.
@@ -489,7 +506,7 @@ README, Measured Results.
        queue is a known miss)
      - partly
    * - make formal at small sizes
-     - 22 checks pass at small sizes. The progress bounds leave stalls, aborts and
+     - 24 checks pass at small sizes. The progress bounds leave stalls, aborts and
        errors free and are complete k-induction proofs (Section 7.1)
      - passes
    * - 30 mutants

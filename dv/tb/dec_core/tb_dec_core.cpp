@@ -196,6 +196,9 @@ struct JobSpec {
   bool abort_late = false;  // abort once the stream is in, while earlier jobs decode
   int abort_delay = 200;    // cycles from the end of the stream to a late abort
   bool llr_abort = false;   // end the stream with an abort beat
+  int abort_on = -1;        // frame event that places the abort (kFrame*)
+  int abort_offset = 0;     // cycles from the cycle after that event
+  uint64_t abort_cycle = 0; // abort in this cycle of the run, when not 0
   std::vector<int8_t> llr;   // given LLRs in place of generated ones
 };
 
@@ -343,7 +346,7 @@ class Bench {
       j.expect.cause = spec.copy_cause;
     } else {
       j.llr = spec.llr.empty() ? make_llr(*c, spec.kind, spec.snr_db, rng_) : spec.llr;
-      if (spec.abort_at >= 0 || spec.abort_late) {
+      if (spec.abort_at >= 0 || spec.abort_late || spec.abort_on >= 0 || spec.abort_cycle != 0) {
         j.expect.status = kStatusAbort;
         j.expect.cause = kCauseSwAbort;
       } else if (spec.llr_abort) {
@@ -378,17 +381,23 @@ class Bench {
   // Returns the cycle count of the run
   uint64_t run() {
     reset();
+    run_start_ = cycle_;
     size_t next_job = 0;
     size_t next_result = 0;
     size_t llr_job = 0;       // job whose stream is being sent
     size_t llr_beat = 0;
-    std::vector<size_t> stream_order;
+    std::vector<size_t>& stream_order = stream_order_;
+    stream_order.clear();
     for (size_t i = 0; i < jobs_.size(); ++i)
       if (jobs_[i].spec.copy_ok) stream_order.push_back(i);
     size_t bits_beat = 0;
     bool in_bits = false;
     std::vector<uint64_t> bit_words;
-    std::deque<std::pair<uint64_t, int>> late_aborts;
+    std::deque<std::pair<uint64_t, int>>& late_aborts = late_aborts_;
+    late_aborts.clear();
+    event_armed_.assign(jobs_.size(), false);
+    for (const Job& j : jobs_)
+      if (j.spec.abort_cycle != 0) schedule_abort(run_start_ + j.spec.abort_cycle, j.seq);
 
     while (next_result < jobs_.size() && !failed_) {
       if (stop_at && cycle_ >= stop_at) return cycle_;
@@ -503,10 +512,10 @@ class Bench {
         const Job& j = jobs_[stream_order[llr_job]];
         const size_t beats = (j.llr.size() + 7) / 8;
         if (j.spec.abort_at >= 0 && llr_beat == size_t(j.spec.abort_at))
-          late_aborts.push_back({cycle_ + 1, j.seq});
+          schedule_abort(cycle_ + 1, j.seq);
         if (top_->llr_last || top_->llr_abort) {
           on_input_done(llr_job, cycle_);
-          if (j.spec.abort_late) late_aborts.push_back({cycle_ + uint64_t(j.spec.abort_delay), j.seq});
+          if (j.spec.abort_late) schedule_abort(cycle_ + uint64_t(j.spec.abort_delay), j.seq);
           llr_job++;
           llr_beat = 0;
         } else {
@@ -577,6 +586,37 @@ class Bench {
 
   std::function<void(size_t, uint64_t)> on_input_done = [](size_t, uint64_t) {};
 
+  // A frame event of the job at this place of the stream order, seen at the
+  // clock edge that ends the current cycle
+  void frame_event(int kind, size_t stream_index) {
+    if (stream_index >= stream_order_.size()) return;
+    const size_t i = stream_order_[stream_index];
+    const Job& j = jobs_[i];
+    if (j.spec.abort_on != kind || event_armed_[i]) return;
+    event_armed_[i] = true;
+    schedule_abort(cycle_ + 1 + uint64_t(j.spec.abort_offset), j.seq);
+  }
+
+  uint64_t run_start() const { return run_start_; }
+  const std::vector<Job>& jobs() const { return jobs_; }
+
+  // Places a software abort of a job at a cycle of the run, or removes it
+  // (0), with the expected result to match
+  void set_abort_cycle(size_t index, uint64_t at) {
+    Job& j = jobs_[index];
+    if (j.spec.abort_cycle == 0 && at != 0) planned_[index] = j.expect;
+    j.spec.abort_cycle = at;
+    if (at != 0) {
+      j.expect.status = kStatusAbort;
+      j.expect.cause = kCauseSwAbort;
+      j.expect.iters = 0;
+      j.expect.info_bits = 0;
+      j.expect.bits.clear();
+    } else if (planned_.count(index)) {
+      j.expect = planned_[index];
+    }
+  }
+
   const std::vector<uint64_t>& result_cycles() const { return result_cycle_; }
   uint64_t et_stall_cycles() const { return et_stall_; }
   uint64_t et_requests() const { return et_requests_; }
@@ -585,6 +625,12 @@ class Bench {
 
  private:
   bool pct(int p) { return p >= 100 || int(rng_() % 100) < p; }
+
+  void schedule_abort(uint64_t at, int seq) {
+    auto it = late_aborts_.begin();
+    while (it != late_aborts_.end() && it->first <= at) ++it;
+    late_aborts_.insert(it, {at, seq});
+  }
 
   void reset() {
     top_->clk = 0;
@@ -724,6 +770,11 @@ class Bench {
   std::string test_;
   std::mt19937 rng_;
   std::vector<Job> jobs_;
+  std::vector<size_t> stream_order_;
+  std::map<size_t, Expect> planned_;
+  uint64_t run_start_ = 0;
+  std::deque<std::pair<uint64_t, int>> late_aborts_;
+  std::vector<bool> event_armed_;
   std::deque<Pending> et_pend_[kSlots];
   int refcount_[kCopies] = {};
   std::vector<int> accepted_copy_;
@@ -874,6 +925,12 @@ int run_test(VerilatedContext* ctx, const std::string& test, uint32_t seed) {
     g_releases.clear();
   }
   b.stop_at = 0;
+
+  if (test == "core_stage_abort_sweep") {
+    if (!run_abort_sweep(test, b)) return 1;
+    std::printf("PASS %s\n", test.c_str());
+    return 0;
+  }
 
   const uint64_t cycles = b.run();
   if (b.failed()) return 1;

@@ -15,6 +15,14 @@ constexpr int kMessagePages = 32;
 constexpr int kPageWords = 256;
 constexpr int kFragmentCopy0 = 2;
 
+// Frame events of the frame table probe, and the former's done
+constexpr int kFrameC2vWait = 0;
+constexpr int kFrameSlotGrant = 1;
+constexpr int kFrameMapped = 2;
+constexpr int kFrameLeave = 3;
+constexpr int kFrameFormed = 4;
+constexpr int kFrameEvents = 5;
+
 struct EdgeEvent {
   uint64_t cycle = 0;
   int job = -1;
@@ -46,9 +54,29 @@ struct Probes {
   std::vector<EdgeEvent> c2v;
   std::vector<EdgeEvent> dec;
   std::vector<RetireEvent> retire;
+  std::map<int, std::array<uint64_t, kFrameEvents>> frame_event;   // first of each kind, per job
 };
 
 Probes g_probe;
+Bench* g_bench = nullptr;
+
+void probe_frame(int kind, int frame) {
+  const int job = g_probe.frame_job[frame];
+  if (job < 0) return;
+  auto it = g_probe.frame_event.find(job);
+  if (it == g_probe.frame_event.end()) {
+    std::array<uint64_t, kFrameEvents> none;
+    none.fill(kNever);
+    it = g_probe.frame_event.emplace(job, none).first;
+  }
+  if (it->second[size_t(kind)] == kNever) it->second[size_t(kind)] = g_cycle;
+  if (g_bench) g_bench->frame_event(kind, size_t(job));
+}
+
+uint64_t frame_event_at(int job, int kind) {
+  auto it = g_probe.frame_event.find(job);
+  return it == g_probe.frame_event.end() ? kNever : it->second[size_t(kind)];
+}
 
 void probe_set(std::vector<uint64_t>& v, int index, uint64_t value) {
   if (index < 0) return;
@@ -89,6 +117,7 @@ void probe_stage(int kind, int frame) {
     p.stage_start.push_back(g_cycle);
   } else {
     probe_set(p.stage_done, p.frame_job[frame], g_cycle);
+    probe_frame(kFrameFormed, frame);
   }
 }
 
@@ -118,6 +147,7 @@ void probe_retire(int kind, const char* where, int seq) {
 extern "C" void spb_tb_probe_cn(int valid, int fire, int frames) { probe_cn(valid, fire, frames); }
 extern "C" void spb_tb_probe_stage(int kind, int frame) { probe_stage(kind, frame); }
 extern "C" void spb_tb_probe_slots(int busy) { probe_slots(busy); }
+extern "C" void spb_tb_probe_frame(int kind, int frame) { probe_frame(kind, frame); }
 extern "C" void spb_tb_probe_edge(int kind, int frame, int iter, int layer, int col, int sym) {
   probe_edge(kind, frame, iter, layer, col, sym);
 }
@@ -370,6 +400,18 @@ std::string nm_variant(const std::string& base, int nm) {
 // -----------------------------------------------------------------------------
 // Setup
 // -----------------------------------------------------------------------------
+// A committed profile with another iteration limit
+std::string iter_variant(const std::string& base, int iters) {
+  const std::string name = base + "_it" + std::to_string(iters);
+  if (!g_codes.count(name)) {
+    auto variant = std::make_shared<Code>(*code(base));
+    variant->prof.iter_limit = iters;
+    variant->prof.name = name;
+    g_codes[name] = variant;
+  }
+  return name;
+}
+
 bool directed_setup(const std::string& test, Bench& b, uint32_t seed) {
   Directed& d = g_directed;
 
@@ -541,19 +583,21 @@ bool directed_setup(const std::string& test, Bench& b, uint32_t seed) {
     // A 16-page and a 12-page frame run all their iterations and leave 4
     // pages free. The 12-page frames behind them stage on their 4 channel
     // pages and wait for their C2V pages, and each is aborted there: by
-    // software during its stream, by an abort beat, and by software once
-    // staged. The 27-page frame that follows needs every page back.
+    // software during its stream once the C2V group waits, by an abort beat,
+    // and by software once the former is done. The 27-page frame that
+    // follows needs every page back.
     b.add({"gf64_n682_nm32", 4, LLR_RANDOM});
     b.add({g12, 8, LLR_RANDOM});
     JobSpec early{g12, 8, LLR_NOISY};
-    early.abort_at = std::stoi(plusarg("abort_beat", "20"));
+    early.abort_on = kFrameC2vWait;
+    early.abort_offset = std::stoi(plusarg("wait_abort_offset", "20"));
     b.add(early);
     JobSpec cut{g12, 8, LLR_NOISY};
     cut.llr_abort = true;
     b.add(cut);
     JobSpec staged{g12, 8, LLR_NOISY};
-    staged.abort_late = true;
-    staged.abort_delay = std::stoi(plusarg("abort_delay", "100"));
+    staged.abort_on = kFrameFormed;
+    staged.abort_offset = std::stoi(plusarg("formed_abort_offset", "0"));
     b.add(staged);
     b.add({"testcode", 10, LLR_CLEAN});
     std::mt19937 rng(seed);
@@ -566,12 +610,27 @@ bool directed_setup(const std::string& test, Bench& b, uint32_t seed) {
     b.add({"gf64_n682_nm32", 4, LLR_RANDOM});
     b.add({"testcode", 10, LLR_CLEAN});
     JobSpec in_slot = given("gf64_n682_w4full", 6, large);
-    in_slot.abort_late = true;
-    in_slot.abort_delay = std::stoi(plusarg("slot_abort_delay", "600"));
+    in_slot.abort_on = kFrameSlotGrant;
+    in_slot.abort_offset = std::stoi(plusarg("slot_abort_offset", "20"));
     b.add(in_slot);
     b.add({"testcode", 10, LLR_NOISY});
     d.codes = {"gf64_n682_nm32", g12, g12, g12, g12, "testcode",
                "gf64_n682_w4full", "gf64_n682_nm32", "testcode", "gf64_n682_w4full", "testcode"};
+    g_bench = &b;
+    return true;
+  }
+
+  if (test == "core_stage_abort_sweep") {
+    const std::string g12 = nm_variant("gf256_n512", 32);
+    // A 16-page frame and a 12-page frame that stops after one iteration
+    // leave 4 pages free. The third frame, 12 pages, stages on its 4 channel
+    // pages, renews the slot of the 12-page frame once that frame is sealed
+    // and is mapped only from that frame's returned pages.
+    d.codes = {iter_variant("gf64_n682_nm32", 2), iter_variant(g12, 1), g12};
+    b.add({d.codes[0], 4, LLR_RANDOM});
+    b.add({d.codes[1], 8, LLR_RANDOM});
+    b.add({d.codes[2], 6, LLR_NOISY});
+    g_bench = &b;
     return true;
   }
 
@@ -960,11 +1019,101 @@ void report_waiting(const std::string& test) {
                 cycle_text(probe_get(g_probe.first_edge, int(i))).c_str(), (unsigned long long)idle[i]);
 }
 
+// Each abort placed on a frame event lands before the frame's mapped mark
+bool check_event_aborts(const std::string& test, Bench& b) {
+  bool ok = true;
+  const char* names[kFrameEvents] = {"its C2V group waits", "it takes a slot", "it is mapped", "it leaves its slot",
+                                     "its former is done"};
+  for (size_t i = 0; i < b.jobs().size(); ++i) {
+    const JobSpec& spec = b.jobs()[i].spec;
+    if (spec.abort_on < 0) continue;
+    const uint64_t event = frame_event_at(int(i), spec.abort_on);
+    const uint64_t wait = frame_event_at(int(i), kFrameC2vWait);
+    const uint64_t mapped = frame_event_at(int(i), kFrameMapped);
+    const uint64_t abort = event == kNever ? kNever : event + 1 + uint64_t(spec.abort_offset);
+    std::printf("%s: job %zu aborted at %s, %d cycles after %s (cycle %s); C2V wait from %s, mapped %s\n",
+                test.c_str(), i, cycle_text(abort).c_str(), spec.abort_offset + 1, names[spec.abort_on],
+                cycle_text(event).c_str(), cycle_text(wait).c_str(), cycle_text(mapped).c_str());
+    if (event == kNever) {
+      std::printf("FAIL %s: job %zu never reached the event of its abort\n", test.c_str(), i);
+      ok = false;
+    } else if (wait == kNever || wait > abort || (mapped != kNever && mapped < abort)) {
+      std::printf("FAIL %s: the abort of job %zu fell outside its C2V wait\n", test.c_str(), i);
+      ok = false;
+    }
+  }
+  return ok;
+}
+
+// Software aborts of the third frame at every cycle from its slot grant to
+// its mapped mark, each on its own run from reset. The run without the abort
+// gives the two cycles.
+bool run_abort_sweep(const std::string& test, Bench& b) {
+  const size_t target = 2;
+  b.run();
+  if (b.failed()) return false;
+  const uint64_t start = b.run_start();
+  const uint64_t grant = frame_event_at(int(target), kFrameSlotGrant);
+  const uint64_t mapped = frame_event_at(int(target), kFrameMapped);
+  if (grant == kNever || mapped == kNever || grant >= mapped) {
+    std::printf("FAIL %s: job %zu takes a slot at %s and is mapped at %s, so it never holds a slot unmapped\n",
+                test.c_str(), target, cycle_text(grant).c_str(), cycle_text(mapped).c_str());
+    return false;
+  }
+  const uint64_t first = grant - start;
+  const uint64_t last = mapped - start + 1;
+  std::printf("%s: without an abort job %zu takes a slot at run cycle %llu and is mapped at %llu\n", test.c_str(),
+              target, (unsigned long long)first, (unsigned long long)(mapped - start));
+
+  const uint64_t from = first + uint64_t(std::stoull(plusarg("sweep_from", "0")));
+  const uint64_t to = std::min(last, first + uint64_t(std::stoull(plusarg("sweep_to", std::to_string(last - first)))));
+  uint64_t longest = 0;
+  uint64_t count = 0;
+  uint64_t unmapped = 0;
+  for (uint64_t at = from; at <= to; ++at) {
+    b.forget_run();
+    g_probe = Probes();
+    g_releases.clear();
+    b.set_abort_cycle(target, at);
+    b.run();
+    if (b.failed()) {
+      std::printf("FAIL %s: run with the abort at run cycle %llu\n", test.c_str(), (unsigned long long)at);
+      return false;
+    }
+    const uint64_t run_grant = frame_event_at(int(target), kFrameSlotGrant);
+    const uint64_t run_mapped = frame_event_at(int(target), kFrameMapped);
+    const uint64_t run_leave = frame_event_at(int(target), kFrameLeave);
+    if (run_grant == kNever || run_grant - b.run_start() != first) {
+      std::printf("FAIL %s: with the abort at run cycle %llu, job %zu takes its slot at %s, not at run cycle %llu\n",
+                  test.c_str(), (unsigned long long)at, target, cycle_text(run_grant).c_str(),
+                  (unsigned long long)first);
+      return false;
+    }
+    if (run_leave == kNever || run_leave - b.run_start() < at) {
+      std::printf("FAIL %s: with the abort at run cycle %llu, job %zu leaves its slot at %s\n", test.c_str(),
+                  (unsigned long long)at, target, cycle_text(run_leave).c_str());
+      return false;
+    }
+    const uint64_t leave = run_leave - b.run_start() - at;
+    longest = std::max(longest, leave);
+    if (run_mapped == kNever || run_mapped > run_leave) unmapped++;
+    count++;
+  }
+  std::printf("%s: %llu runs, abort at run cycles %llu to %llu; the frame left its slot at most %llu cycles after "
+              "its abort, unmapped in %llu runs\n",
+              test.c_str(), (unsigned long long)count, (unsigned long long)from, (unsigned long long)to,
+              (unsigned long long)longest, (unsigned long long)unmapped);
+  return true;
+}
+
 // False when a check fails; prints its own FAIL lines
 bool directed_check(const std::string& test, Bench& b) {
   if (test.rfind("core_", 0) != 0) return true;
   report_frames(test, b);
-  if (test == "core_stage_abort") return check_stage_beside(test, 2);
+  if (test == "core_stage_abort") {
+    const bool events = check_event_aborts(test, b);
+    return check_stage_beside(test, 2) && events;
+  }
   if (test == "core_stage_reset") return check_stage_beside(test, 2);
   if (test == "core_eight_frames") report_waiting(test);
   if (test == "core_squash") return check_squash(test);

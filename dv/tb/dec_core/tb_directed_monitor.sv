@@ -171,3 +171,71 @@ bind spb_frame_table tb_slot_probe u_tb_slot_probe (
   .rst_n    (rst_n),
   .slot_busy(slot_busy_q)
 );
+
+// -----------------------------------------------------------------------------
+// Frame events that place aborts
+// -----------------------------------------------------------------------------
+module tb_frame_probe
+  import spb_pkg::*;
+(
+  input logic                                    clk,
+  input logic                                    rst_n,
+  input logic                                    c2v_busy,
+  input logic                                    c2v_drop,
+  input logic          [FRAME_W-1:0]             c2v_frame,
+  input logic          [MSG_PAGES-1:0]           free_map,
+  input logic                                    grant,
+  input logic          [FRAME_W-1:0]             grant_frame,
+  input logic                                    mapped,
+  input logic          [FRAME_W-1:0]             mapped_frame,
+  input logic          [NUM_DEC_SLOTS-1:0]       slot_done,
+  input logic          [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
+  input logic          [NUM_DEC_SLOTS-1:0]       slot_done_old,
+  input logic          [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame
+);
+  import "DPI-C" function void spb_tb_probe_frame(input int kind, input int frame);
+
+  localparam int EVENT_C2V_WAIT   = 0;
+  localparam int EVENT_SLOT_GRANT = 1;
+  localparam int EVENT_MAPPED     = 2;
+  localparam int EVENT_LEAVE      = 3;
+
+  logic waiting;
+  logic waiting_seen;
+
+  assign waiting = c2v_busy && !c2v_drop && free_map == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) waiting_seen <= 1'b0;
+    else        waiting_seen <= waiting;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (waiting && !waiting_seen) spb_tb_probe_frame(EVENT_C2V_WAIT, int'(c2v_frame));
+      if (grant) spb_tb_probe_frame(EVENT_SLOT_GRANT, int'(grant_frame));
+      if (mapped) spb_tb_probe_frame(EVENT_MAPPED, int'(mapped_frame));
+      for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
+        if (slot_done[s]) spb_tb_probe_frame(EVENT_LEAVE, int'(slot_frame[s]));
+        if (slot_done_old[s]) spb_tb_probe_frame(EVENT_LEAVE, int'(slot_old_frame[s]));
+      end
+    end
+  end
+endmodule
+
+bind spb_frame_table tb_frame_probe u_tb_frame_probe (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .c2v_busy      (c2v_busy),
+  .c2v_drop      (c2v_drop),
+  .c2v_frame     (c2v_frame),
+  .free_map      (u_pages.free_map_q),
+  .grant         (assign_fire && !aborted_q[ready_frame]),
+  .grant_frame   (ready_frame),
+  .mapped        (c2v_done_valid),
+  .mapped_frame  (c2v_done_frame),
+  .slot_done     (slot_done),
+  .slot_frame    (slot_frame_q),
+  .slot_done_old (slot_done_old),
+  .slot_old_frame(slot_old_frame_q)
+);
