@@ -307,6 +307,12 @@ and a descriptor fetch picked in the cycle in which the write of CTRL completes 
 runs. Before a block reset, software clears CTRL.ENABLE and waits until STATUS.IDLE
 reads 1, so the reset cuts no AXI transfer (Section 7).
 
+In Inline, a header beat accepted in the cycle in which the write clearing CTRL.ENABLE
+completes starts a job like any other, and no later header beat is accepted until
+CTRL.ENABLE is set again. After a write that sets CTRL.ENABLE, the first header beat is
+accepted in the cycle after the write completes at the earliest. Beats after the header
+of an accepted burst do not depend on CTRL.ENABLE.
+
 3.2 Slot registers
 ------------------
 
@@ -406,8 +412,11 @@ The phase inverts whenever CQ_TAIL advances to 0.
 -------------
 
 irq is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Each cause is set by its
-event and cleared by writing one to it. A cause whose event happens in the same cycle as
-its clear stays set.
+event and cleared by writing one to it. A cause is set in the cycle of its event, so a
+clear that completes in a later cycle clears it, and a cause whose event happens in the
+same cycle as its clear stays set. The COMPLETION event is the acceptance of the last
+beat of the output packet (Inline) or of the write response of the completion record
+(Offload).
 
 ===  ==============  ============================================================
 Bit  Cause           Event
@@ -418,7 +427,7 @@ Bit  Cause           Event
 2    VALIDATE_DONE   A validation ended (VALIDATE_DONE register)
 3    DESC_ERROR      A descriptor fetch got an error response (Offload)
 4    CPL_ERROR       A completion write got an error response (Offload)
-5    BURST_ERROR     A burst length disagreed with its header (Inline)
+5    BURST_ERROR     A burst failed the length checks of Section 5.1 (Inline)
 6    DATA_ERROR      A job's data transfer got an error response (Offload)
 ===  ==============  ============================================================
 
@@ -539,11 +548,23 @@ its low bytes, and the other bytes are ignored. The job is accepted when its hea
 is accepted. A burst whose TLAST comes on another beat than the header announces, or
 whose llr_count differs from (N - P(RV)).m for the slot's active copy (the count of
 LLRs actually received is compared with llr_count to the LLR, not only to the beat),
-completes as
-ABORTED with cause LENGTH, and the rest of the burst up to TLAST is accepted and dropped.
-The BURST_ERROR interrupt cause is raised. A burst on a slot whose active copy is bad or
-uncommitted completes as BAD_PROFILE even when its length is also wrong, and a TLAST on
-the wrong beat still raises BURST_ERROR.
+completes as ABORTED with cause LENGTH, and the rest of the burst up to TLAST is accepted
+and dropped. A header with llr_count 0 announces no beat, so its TLAST is always on
+another beat, even on the header beat itself.
+
+The profile checks of Section 6 come first, and a bad or uncommitted copy has no length
+to compare llr_count with. BURST_ERROR is therefore raised as listed in the following
+table.
+
+==================  ==================  ==================  ===============  ===========
+Active copy         TLAST               llr_count           Completion       BURST_ERROR
+==================  ==================  ==================  ===============  ===========
+Good                Announced beat      (N - P(RV)).m       Decoded          No
+Good                Announced beat      Another value       ABORTED, LENGTH  Yes
+Good                Another beat        Any                 ABORTED, LENGTH  Yes
+Bad, uncommitted    Announced beat      Any                 BAD_PROFILE      No
+Bad, uncommitted    Another beat        Any                 BAD_PROFILE      Yes
+==================  ==================  ==================  ===============  ===========
 
 5.2 Output packet
 -----------------
@@ -719,5 +740,12 @@ CQ_SIZE write and a record write in flight   The record completes at its address
                                              CQ_TAIL advances in the new size
 CTRL.ENABLE cleared and a descriptor fetch   The fetch runs and STATUS.IDLE reads 0
 picked in that cycle                         until its data has arrived
+CTRL.ENABLE cleared and an Inline header     The job is accepted and completes, and
+beat accepted in that cycle                  later header beats wait
+Abort and the job's HARQ write-back          The job completes ABORTED. The buffer is
+                                             kept if the write-back had not begun,
+                                             invalidated if it had begun and the job
+                                             held the process, and left as the job wrote
+                                             it once the process had been released
 Completion write error on one ring           Other rings continue
 ===========================================  =============================================

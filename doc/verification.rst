@@ -410,6 +410,35 @@ The corner cases of the statement of work and the reset rules are listed below.
      - probe_* (both tops). BURST_ERROR on an llr_count mismatch is checked by
        probe_precedence_inline and probe_long_input_inline
      - passes
+   * - BURST_ERROR for every row of the burst length table, on bad and uncommitted
+       copies and with llr_count 0
+     - probe_burst_header_inline
+     - passes
+   * - CTRL.ENABLE cleared or set with the header beat offered 3 cycles before to 3
+       cycles after the write, the header accepted in the write's own cycle
+     - probe_enable_header_inline
+     - passes
+   * - Inline abort before, during and after the HARQ write-back. Each change of outcome
+       is narrowed to one cycle, the outcomes must follow in order, and a weak
+       retransmission shows which buffer the process kept
+     - probe_abort_writeback_inline
+     - passes. The run finds the buffer kept up to 39 cycles after the header beat,
+       erased from 40 and the aborted frame's buffer from 96. The abort after the
+       status is fixed is left to probe_abort_noop and abort_top
+   * - COMPLETION raised 8 cycles before to 3 cycles after its W1C clear, the event
+       being the last output beat (Inline) or the record's write response (Offload)
+     - probe_w1c_event (both tops). The other causes are not placed in the cycle of
+       their clear
+     - passes
+   * - SQ_TAIL written across the fetch of the descriptor before it, and CQ_HEAD
+       written across the cycle in which a record for a full ring becomes ready.
+       Every descriptor is fetched once and after its doorbell, and no record is
+       written before the write that makes room for it
+     - probe_doorbell_race_offload (SQ_TAIL 9 cycles before to 3 cycles after the
+       second fetch's AR, CQ_HEAD 5 cycles before to 4 cycles after the record's
+       earliest AW)
+     - passes. The internal cycle of the pick is not visible and is taken to lie
+       inside the swept window
    * - A frame that holds only its channel pages is aborted, or the core is reset while
        frames stage and map their pages
      - dec_core_stage_abort_channel, dec_core_stage_reset (decoder core only)

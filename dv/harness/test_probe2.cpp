@@ -379,7 +379,8 @@ SPB_TEST(probe_abort_writeback, 3000000) {
 // -----------------------------------------------------------------------------
 // The clear completes in relative cycle 1 and the event (last beat of the
 // output packet, or write response of the completion record) is released to
-// land in cycle 1 + offset.
+// land in cycle 1 + offset. The cause is set in the cycle of its event, so it
+// must stay set from offset 0 on and be cleared before.
 SPB_TEST(probe_w1c_event, 1500000) {
   Env env(bench);
   bench.reset(bench.range(2, 6));
@@ -478,7 +479,7 @@ SPB_TEST(probe_w1c_event, 1500000) {
     std::printf("event at %+d of the clear: COMPLETION %d irq %d\n", at, int(seen), int(pin));
     if (at >= 0 && (!seen || !pin))
       wrong.push_back(strf("event at %+d of its clear: COMPLETION %d irq %d, set expected", at, int(seen), int(pin)));
-    if (at <= -8 && (seen || pin))
+    if (at < 0 && (seen || pin))
       wrong.push_back(strf("event at %+d of its clear: COMPLETION %d irq %d, clear expected", at, int(seen), int(pin)));
     wait_done(env, 0, t, "held job");
     settle(env, 20);
@@ -538,8 +539,8 @@ Env::Posted write_encode(Env& env, const spb::Job& job, int r) {
 // SQ_TAIL written in the cycle of a descriptor fetch, CQ_HEAD in that of a
 // record write
 // -----------------------------------------------------------------------------
-// The SQ_TAIL write that posts a second descriptor is swept across the fetch
-// of the first, and the CQ_HEAD write that frees a full completion ring across
+// The SQ_TAIL write that posts a third descriptor is swept across the fetch
+// of the second, and the CQ_HEAD write that frees a full completion ring across
 // the cycle in which the held record becomes ready. Each descriptor must be
 // fetched once, after the write that posted it, and no record may be written
 // before the write that makes room for it.
@@ -586,24 +587,32 @@ SPB_TEST(probe_doorbell_race, 3000000) {
   // ---------------------------------------------------------------------------
   // SQ_TAIL
   // ---------------------------------------------------------------------------
+  // Two descriptors are posted back to back, and the doorbell of a third is
+  // swept across the fetch of the second, which waits for the first
   int fetch_latency = -1;
   std::map<int, int> sq_hits;
-  for (int offset = -12; offset <= 3; ++offset) {
-    fetches.clear();
-    const int first = tag++;
-    env.send(encode_job(bench, small, first), r);
-    const uint64_t posted_at = env.apb.last().done_cycle;
-    const uint32_t first_index = (g.sq_tail + g.sq_size() - 1) % g.sq_size();
-    const spb::Job second = encode_job(bench, small, tag++);
-    const Env::Posted posted = write_encode(env, second, r);
+  auto post_one = [&](std::vector<uint32_t>& indices, std::vector<int>& tags) {
+    const spb::Job job = encode_job(bench, small, tag++);
+    const Env::Posted posted = write_encode(env, job, r);
     env.accept_posted(posted, env.slot[kGoodSlot].accept());
-    const uint32_t second_index = g.sq_tail;
+    indices.push_back(g.sq_tail);
+    tags.push_back(job.tag);
     g.sq_tail = (g.sq_tail + 1) % g.sq_size();
+  };
+  for (int offset = -10; offset <= 3; ++offset) {
+    fetches.clear();
+    std::vector<uint32_t> indices;
+    std::vector<int> tags;
+    post_one(indices, tags);
+    post_one(indices, tags);
+    env.apb.wr(tail_addr, g.sq_tail);
+    const uint64_t posted_at = env.apb.last().done_cycle;
+    post_one(indices, tags);
 
-    // The first round finds the fetch of a lone descriptor
+    // The first round finds the fetch of the second descriptor
     if (fetch_latency < 0) {
-      wait_for(env, [&] { return !fetches.empty(); }, kWaitLimit, "fetch of the first descriptor");
-      fetch_latency = int(fetches[0].first - posted_at);
+      wait_for(env, [&] { return fetches.size() >= 2; }, kWaitLimit, "fetch of the second descriptor");
+      fetch_latency = int(fetches[1].first - posted_at);
       env.apb.wr(tail_addr, g.sq_tail);
     } else {
       const uint64_t write_at = posted_at + uint64_t(std::max(fetch_latency + offset, 2));
@@ -612,21 +621,23 @@ SPB_TEST(probe_doorbell_race, 3000000) {
       while (env.apb.busy()) bench.step();
     }
     const uint64_t write_done = env.apb.last().done_cycle;
-    wait_for(env, [&] { return completed(env, r, first) && completed(env, r, second.tag); }, kWaitLimit,
-             "two encode jobs");
-    if (fetches.size() != 2 || fetches[0].second != first_index || fetches[1].second != second_index)
-      wrong.push_back(strf("SQ_TAIL at %+d: %zu descriptor fetches, indices %u and %u expected once each", offset,
-                           fetches.size(), first_index, second_index));
-    else if (fetches[1].first <= write_done)
+    wait_for(env, [&] { return completed(env, r, tags[0]) && completed(env, r, tags[1]) && completed(env, r, tags[2]); },
+             kWaitLimit, "three encode jobs");
+    bool once = fetches.size() == 3;
+    for (size_t i = 0; once && i < 3; ++i) once = fetches[i].second == indices[i];
+    if (!once)
+      wrong.push_back(strf("SQ_TAIL at %+d: %zu descriptor fetches, indices %u, %u and %u expected once each", offset,
+                           fetches.size(), indices[0], indices[1], indices[2]));
+    else if (fetches[2].first <= write_done)
       wrong.push_back(strf("SQ_TAIL at %+d: descriptor %u fetched in cycle %+d of the write that posted it", offset,
-                           second_index, int(int64_t(fetches[1].first) - int64_t(write_done))));
-    if (fetches.size() >= 1) ++sq_hits[int(int64_t(write_done) - int64_t(fetches[0].first))];
+                           indices[2], int(int64_t(fetches[2].first) - int64_t(write_done))));
+    if (fetches.size() >= 2) ++sq_hits[int(int64_t(write_done) - int64_t(fetches[1].first))];
     const uint32_t head = env.apb.rd(reg::ring(r, SPB_RING_SQ_HEAD));
     if (head != g.sq_tail) wrong.push_back(strf("SQ_TAIL at %+d: SQ_HEAD reads %u, %u expected", offset, head, g.sq_tail));
   }
-  std::printf("descriptor fetch %d cycles after its doorbell; SQ_TAIL writes at", fetch_latency);
+  std::printf("second descriptor fetched %d cycles after the doorbell; SQ_TAIL writes at", fetch_latency);
   for (const auto& h : sq_hits) std::printf(" %+d", h.first);
-  std::printf(" cycles of the first fetch\n");
+  std::printf(" cycles of the second fetch\n");
 
   // ---------------------------------------------------------------------------
   // CQ_HEAD
