@@ -395,8 +395,8 @@ SPB_TEST(probe_w1c_event, 1500000) {
 
   uint64_t event_cycle = 0;
   bool watching = false;
-  bool hold = false;
 #if defined(SPB_BUILD_OFFLOAD)
+  bool hold = false;
   auto& mem = bench.mem();
   mem.traffic.valid_gap = 0;
   mem.traffic.ready_stall = 0;
@@ -446,12 +446,8 @@ SPB_TEST(probe_w1c_event, 1500000) {
       sink.stall(true);
     }
     bench.step(5);
-    hold = true;
   };
-  auto release = [&] {
-    sink.stall(false);
-    hold = false;
-  };
+  auto release = [&] { sink.stall(false); };
 #endif
 
   int tag = 0x0C00;
@@ -484,7 +480,6 @@ SPB_TEST(probe_w1c_event, 1500000) {
     wait_done(env, 0, t, "held job");
     settle(env, 20);
   }
-  (void)hold;
   env.drain(kWaitLimit, "");
   settle(env, 200);
   env.check_counters();
