@@ -487,18 +487,23 @@ follows.
      - pm_refuse, pm_serial_validation
      - passes
    * - Abort and the job's completion
-     - abort_top, harq_late_abort, ring_late_aborts
+     - abort_top, harq_late_abort, ring_late_aborts, probe_abort_writeback_inline (an
+       Inline abort swept over the on-chip HARQ write-back)
      - passes
    * - Two jobs on one HARQ process
      - harq_lock_one_process, ring_harq_one_process, abort_top
      - passes
    * - IRQ cause event and its W1C clear
-     - pm_w1c
-     - passes
+     - pm_w1c, probe_w1c_event_inline and probe_w1c_event_offload (the COMPLETION event
+       swept from 8 cycles before its clear to 3 after, the clear in the event's own cycle
+       among them)
+     - passes for COMPLETION. The other causes are not placed in the cycle of their clear
    * - SQ_TAIL write and descriptor fetch, CQ_HEAD write and record write
-     - ring_mixed and ring_full_cq under random traffic
-     - partly. No directed case places the two in one cycle. The two outcomes differ
-       only by one cycle of the fetch or the record write
+     - ring_mixed and ring_full_cq under random traffic, probe_doorbell_race_offload
+       (SQ_TAIL written from 9 cycles before to 3 after the second descriptor's fetch,
+       CQ_HEAD from 5 cycles before to 4 after the record's earliest write on a full ring)
+     - passes. The cycle of the descriptor pick is not visible at the ports and is taken
+       to fall inside the swept window
    * - Ring ENABLE cleared with a record ready
      - ring_cq_rebase_offload
      - passes
