@@ -326,12 +326,15 @@ The four targets of the statement of work are given below with their limits.
        gf256_n512 at n_m 8 to 32), posts Offload jobs on all four rings and changes
        their priorities, and fails when fewer than half of its commits land with a frame
        in flight besides a held job
-     - With the multi-page codes, 1,000 frames per build passed (make soak
-       SOAK_FRAMES=1000): Offload 634,150 cycles, 21 commits, 20 of them with frames in
-       flight and 6 of two to twelve pages; Inline 724,311 cycles, 22 commits, all with
-       frames in flight and 2 of two to five pages. 5,000 frames per build passed on
-       this release's RTL with the short codes alone
-     - outside CI. 10,000 frames with the multi-page codes were not run
+     - On this release's RTL a 10,000-frame run of both builds was stopped before its
+       end, at 8,000 frames (Offload) and 7,000 (Inline), with no lost, duplicated or
+       mismatched frame up to then. Its count of commits with a frame in flight was not
+       evaluated. On earlier RTL, 1,000 frames per build passed with the multi-page
+       codes (make soak SOAK_FRAMES=1000): Offload 634,150 cycles, 21 commits, 20 of
+       them with frames in flight and 6 of two to twelve pages; Inline 724,311 cycles,
+       22 commits, all with frames in flight and 2 of two to five pages. Runs of 5,000
+       frames passed only on older RTL
+     - outside CI. No 10,000-frame run has ended
    * - Fixed-point model within 0.4 dB of floating-point q-ary BP at FER 10^-2, BPSK over
        AWGN, 5,000 frames per point
      - make accuracy. accuracy_quick runs one point of 300 frames in make test
