@@ -85,14 +85,16 @@ bool AxiMem::in_regions(const std::vector<AxiRegion>& regions, uint64_t lo, uint
   return false;
 }
 
-int AxiMem::error_for(bool write, uint64_t lo, uint64_t hi, uint64_t number, int* id) {
+int AxiMem::error_for(bool write, uint64_t lo, uint64_t hi, uint64_t number, int* id, bool* land) {
   *id = 0;
+  if (land) *land = false;
   for (AxiErrorRule& rule : errors_) {
     if (rule.write != write || rule.count == 0) continue;
     if (lo >= rule.hi || hi <= rule.lo) continue;
     if (rule.burst >= 0 && uint64_t(rule.burst) != number) continue;
     if (rule.count > 0) --rule.count;
     *id = rule.id;
+    if (land) *land = rule.land;
     return rule.resp;
   }
   return kAxiRespOkay;
@@ -245,7 +247,7 @@ void AxiMem::sample() {
     b.raw_addr = addr;
     b.addr = addr & ~uint64_t(kAxiBeatBytes - 1);
     b.beats = t.axi_awlen + 1;
-    b.resp = error_for(true, b.addr, b.addr + uint64_t(b.beats) * kAxiBeatBytes, write_bursts, &b.id);
+    b.resp = error_for(true, b.addr, b.addr + uint64_t(b.beats) * kAxiBeatBytes, write_bursts, &b.id, &b.land);
     writes_.push_back(b);
     pending_.push_back(b);
     ++write_bursts;
@@ -299,7 +301,7 @@ void AxiMem::apply_w(const WBeat& beat) {
          beat.strb);
   if (!in_regions(write_regions_, beat_addr, beat_addr + kAxiBeatBytes))
     fail("AXI write 0x%010llx outside every buffer", (unsigned long long)beat_addr);
-  if (b.resp == kAxiRespOkay)
+  if (b.resp == kAxiRespOkay || b.land)
     for (int i = 0; i < kAxiBeatBytes; ++i)
       if (beat.strb >> i & 1) *byte_at(beat_addr + i) = beat.data[i];
 

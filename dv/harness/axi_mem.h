@@ -24,7 +24,8 @@ constexpr int kAxiRespDecerr = 3;
 // An error response for bursts that touch [lo, hi), or for the burst with the
 // given number (0 is the first read or write burst since reset), on the next
 // count matching bursts, or on every one when count is negative. A non-zero
-// id is returned as RID or BID of the burst instead of 0.
+// id is returned as RID or BID of the burst instead of 0. Write data reaches
+// memory only with an OKAY response, or with land set.
 struct AxiErrorRule {
   bool write = false;
   uint64_t lo = 0;
@@ -33,6 +34,7 @@ struct AxiErrorRule {
   int resp = kAxiRespSlverr;
   int count = 1;
   int id = 0;
+  bool land = false;
 };
 
 struct AxiRegion {
@@ -95,6 +97,7 @@ class AxiMem : public Agent {
     int done = 0;
     int resp = kAxiRespOkay;
     int id = 0;
+    bool land = false;
     uint64_t ready_at = 0;
   };
   struct WBeat {
@@ -109,7 +112,7 @@ class AxiMem : public Agent {
 
   uint8_t* byte_at(uint64_t addr);
   bool in_regions(const std::vector<AxiRegion>& regions, uint64_t lo, uint64_t hi) const;
-  int error_for(bool write, uint64_t lo, uint64_t hi, uint64_t number, int* id);
+  int error_for(bool write, uint64_t lo, uint64_t hi, uint64_t number, int* id, bool* land = nullptr);
   void check_address(const char* channel, uint64_t addr, int len, int size, int burst, int id, int cache, int prot);
   void check_stable(Held& held, bool valid, bool ready, const std::vector<uint64_t>& payload, const char* channel);
   void apply_w(const WBeat& beat);

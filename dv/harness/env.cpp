@@ -199,6 +199,8 @@ void Env::service_rings() {}
 void Env::on_record_aw(uint64_t, int) {}
 void Env::note_read(uint64_t, int) {}
 void Env::on_record_done(uint64_t, int, int) {}
+void Env::check_before_record(int, const Expected&) {}
+void Env::restart_ring(int, uint32_t) { fail("restart_ring: no rings in the Inline build"); }
 int Env::ring_of_cq(uint64_t) const { return -1; }
 void Env::setup_ring(int, int, int, int) { fail("setup_ring: no rings in the Inline build"); }
 uint64_t Env::alloc(uint64_t, uint64_t, uint64_t) { fail("alloc: no system memory in the Inline build"); }
@@ -348,68 +350,107 @@ int Env::ring_of_cq(uint64_t addr) const {
 }
 
 // A record is written only after every data write of its job has its response
+void Env::check_before_record(int r, const Expected& e) {
+  auto& mem = bench.mem();
+  const bool data = e.cpl.status == spb::ST_CONVERGED || e.cpl.status == spb::ST_FAILED;
+  if (mem.writes_pending(e.out_addr, e.out_addr + kOutBufferBytes))
+    fail("ring %d tag 0x%04x: record written before the output writes have their responses", r, e.cpl.tag);
+  // A later job on the same process may be writing the buffer by now. An
+  // encode job has no HARQ buffer of its own, so it is left out.
+  if (e.job.op == spb::OP_DECODE && !sb.later_job_on_harq(e) &&
+      mem.writes_pending(e.harq_addr, e.harq_addr + kHarqBufferBytes))
+    fail("ring %d tag 0x%04x: record written before the HARQ writes have their responses", r, e.cpl.tag);
+  if (data) {
+    const std::vector<uint8_t> want_out = spb::pad_to_beats(e.cpl.out);
+    const std::vector<uint8_t> got = mem.peek(e.out_addr, kOutBufferBytes);
+    for (size_t b = 0; b < want_out.size(); ++b)
+      if (got[b] != want_out[b])
+        fail("ring %d tag 0x%04x: output byte %zu is 0x%02x, expected 0x%02x (%s)", r, e.cpl.tag, b, got[b],
+             want_out[b], describe(e.cpl).c_str());
+    for (size_t b = want_out.size(); b < got.size(); ++b)
+      if (got[b] != e.out_before[b])
+        fail("ring %d tag 0x%04x: output byte %zu written, the output ends at byte %zu", r, e.cpl.tag, b,
+             want_out.size());
+  }
+  if (e.job.op == spb::OP_DECODE) {
+    const int h = e.job.harq & 15;
+    const std::vector<uint8_t> got = mem.peek(e.harq_addr, kHarqBufferBytes);
+    for (size_t b = harq_extent_[h]; b < got.size(); ++b)
+      if (got[b] != harq_before_[h][b])
+        fail("ring %d tag 0x%04x: HARQ byte %zu written, HARQ buffers of process %d end at byte %zu", r, e.cpl.tag,
+             b, h, harq_extent_[h]);
+  }
+  if (e.cpl.harq_written && !sb.later_job_on_harq(e)) {
+    const std::vector<uint8_t> got = mem.peek(e.harq_addr, e.harq_image.size());
+    for (size_t b = 0; b < got.size(); ++b)
+      if (got[b] != e.harq_image[b])
+        fail("ring %d tag 0x%04x: HARQ byte %zu is 0x%02x, expected 0x%02x", r, e.cpl.tag, b, got[b],
+             e.harq_image[b]);
+  }
+}
+
 void Env::on_record_aw(uint64_t addr, int beats) {
   const int r = ring_of_cq(addr);
   if (r < 0) return;
   Ring& g = ring[r];
-  auto& mem = bench.mem();
+  const uint32_t first = uint32_t((addr - g.cq_base) / SPB_CPL_BYTES) % g.cq_size();
+  RecordWrite write;
+  write.addr = addr;
+  write.beats = beats;
+
+  // After a failed record write the ring issues nothing until software has
+  // cleared CPL_ERROR and every dropped response is in, then goes again from
+  // CQ_TAIL
+  if (g.cpl_error) {
+    if (!g.cleared)
+      fail("ring %d: record written at index %u while CPL_ERROR is set", r, first);
+    if (first != g.cq_next)
+      fail("ring %d: completion record written at index %u after the restart, %u (CQ_TAIL) expected", r, first,
+           g.cq_next);
+    if (!g.records.empty())
+      fail("ring %d: record at index %u written again with %zu dropped responses still owed", r, first,
+           g.records.size());
+    g.cpl_error = false;
+    g.cleared = false;
+    g.cq_aw = g.cq_next;
+  }
+
   const uint32_t in_flight = (g.cq_aw - g.cq_next) % g.cq_size();
   for (int i = 0; i < beats; ++i) {
-    const uint32_t index = uint32_t((addr - g.cq_base) / SPB_CPL_BYTES + i) % g.cq_size();
+    const uint32_t index = (first + i) % g.cq_size();
     const uint32_t want = (g.cq_aw + i) % g.cq_size();
     if (index != want) fail("ring %d: completion record written at index %u, expected %u", r, index, want);
     const Expected* e = sb.at(r, in_flight + i);
     if (!e) fail("ring %d: completion record write at index %u with no job outstanding", r, index);
-
-    const bool data = e->cpl.status == spb::ST_CONVERGED || e->cpl.status == spb::ST_FAILED;
-    if (mem.writes_pending(e->out_addr, e->out_addr + kOutBufferBytes))
-      fail("ring %d tag 0x%04x: record written before the output writes have their responses", r, e->cpl.tag);
-    // A later job on the same process may be writing the buffer by now. An
-    // encode job has no HARQ buffer of its own, so it is left out.
-    if (e->job.op == spb::OP_DECODE && !sb.later_job_on_harq(*e) &&
-        mem.writes_pending(e->harq_addr, e->harq_addr + kHarqBufferBytes))
-      fail("ring %d tag 0x%04x: record written before the HARQ writes have their responses", r, e->cpl.tag);
-    if (data) {
-      const std::vector<uint8_t> want_out = spb::pad_to_beats(e->cpl.out);
-      const std::vector<uint8_t> got = mem.peek(e->out_addr, kOutBufferBytes);
-      for (size_t b = 0; b < want_out.size(); ++b)
-        if (got[b] != want_out[b])
-          fail("ring %d tag 0x%04x: output byte %zu is 0x%02x, expected 0x%02x (%s)", r, e->cpl.tag, b, got[b],
-               want_out[b], describe(e->cpl).c_str());
-      for (size_t b = want_out.size(); b < got.size(); ++b)
-        if (got[b] != e->out_before[b])
-          fail("ring %d tag 0x%04x: output byte %zu written, the output ends at byte %zu", r, e->cpl.tag, b,
-               want_out.size());
-    }
-    if (e->job.op == spb::OP_DECODE) {
-      const int h = e->job.harq & 15;
-      const std::vector<uint8_t> got = mem.peek(e->harq_addr, kHarqBufferBytes);
-      for (size_t b = harq_extent_[h]; b < got.size(); ++b)
-        if (got[b] != harq_before_[h][b])
-          fail("ring %d tag 0x%04x: HARQ byte %zu written, HARQ buffers of process %d end at byte %zu", r, e->cpl.tag,
-               b, h, harq_extent_[h]);
-    }
-    if (e->cpl.harq_written && !sb.later_job_on_harq(*e)) {
-      const std::vector<uint8_t> got = mem.peek(e->harq_addr, e->harq_image.size());
-      for (size_t b = 0; b < got.size(); ++b)
-        if (got[b] != e->harq_image[b])
-          fail("ring %d tag 0x%04x: HARQ byte %zu is 0x%02x, expected 0x%02x", r, e->cpl.tag, b, got[b],
-               e->harq_image[b]);
-    }
+    check_before_record(r, *e);
   }
   g.cq_aw = (g.cq_aw + beats) % g.cq_size();
+  g.records.push_back(write);
 }
 
+// A response with a non-zero BID is an error response whatever BRESP says.
+// The responses of record writes issued up to the cycle of a failed one are
+// dropped, and their records are counted when written again after the restart.
 void Env::on_record_done(uint64_t addr, int beats, int resp) {
   const int r = ring_of_cq(addr);
   if (r < 0) return;
   Ring& g = ring[r];
+  if (g.records.empty() || g.records.front().addr != addr || g.records.front().beats != beats)
+    fail("ring %d: response to the record write at 0x%010llx, which is not the oldest record write in flight", r,
+         (unsigned long long)addr);
+  const RecordWrite write = g.records.front();
+  g.records.pop_front();
+  if (write.drop) return;
 
-  // A failed record write is kept and written again after the restart
-  if (resp != kAxiRespOkay) {
+  const bool error = resp != kAxiRespOkay || bench.top().axi_bid != 0;
+  if (error) {
+    for (auto& later : g.records) later.drop = true;
+    g.cpl_error = true;
+    g.cleared = false;
     g.cq_aw = g.cq_next;
     return;
   }
+
   auto& mem = bench.mem();
   for (int i = 0; i < beats; ++i) {
     const uint64_t at = (addr & ~uint64_t(SPB_CPL_BYTES - 1)) + uint64_t(SPB_CPL_BYTES) * i;
@@ -419,6 +460,12 @@ void Env::on_record_done(uint64_t addr, int beats, int resp) {
     g.cq_next = (g.cq_next + 1) % g.cq_size();
     if (g.cq_next == 0) g.phase ^= 1;
   }
+}
+
+void Env::restart_ring(int r, uint32_t bits) {
+  Ring& g = ring[r];
+  if (bits & SPB_RING_STATUS_CPL_ERROR) g.cleared = true;
+  apb.wr(reg::ring(r, SPB_RING_STATUS), bits);
 }
 
 void Env::service_rings() {

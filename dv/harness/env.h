@@ -5,6 +5,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <random>
 #include <string>
 #include <vector>
@@ -18,6 +19,13 @@ namespace tb {
 
 constexpr int kSlots = 8;
 constexpr int kRings = 4;
+
+// Record write between its AW and its response
+struct RecordWrite {
+  uint64_t addr = 0;
+  int beats = 0;
+  bool drop = false;         // issued before a failed record write of the ring
+};
 
 // Offload ring as software keeps it
 struct Ring {
@@ -33,6 +41,9 @@ struct Ring {
   int phase = 1;
   int priority = 0;
   bool consume = true;       // software moves CQ_HEAD on
+  std::deque<RecordWrite> records;   // record writes in issue order
+  bool cpl_error = false;    // a record write failed and no record went again yet
+  bool cleared = false;      // software has cleared CPL_ERROR since
   uint32_t sq_size() const { return 1u << sq_log2; }
   uint32_t cq_size() const { return 1u << cq_log2; }
 };
@@ -90,6 +101,8 @@ class Env {
 
   // Offload rings and memory
   void setup_ring(int r, int sq_log2, int cq_log2, int priority = 0);
+  // W1C of STATUS error bits, which restarts a stopped ring
+  void restart_ring(int r, uint32_t bits);
   uint64_t alloc(uint64_t bytes, uint64_t align, uint64_t misalign = 0);
   Ring ring[kRings];
 
@@ -109,6 +122,7 @@ class Env {
   Posted write_descriptor(const spb::Job& job, int ring);
   void doorbell(int ring);
   void on_record_aw(uint64_t addr, int beats);
+  void check_before_record(int r, const Expected& e);
   void on_record_done(uint64_t addr, int beats, int resp);
   int ring_of_cq(uint64_t addr) const;
   void service_rings();

@@ -32,13 +32,13 @@ void expect_abort(Env& env, int queue, int tag, int cause) {
   e->cpl = spb::aborted_job(e->job, view, cause);
 }
 
-void clean_job(Env& env, int harq, int tag, int ring) {
+void clean_job(Env& env, int harq, int tag, int ring, bool new_data = true) {
   Bench& bench = env.bench;
   const spb::Profile& prof = case_profile("small64");
   const spb::Derived der = spb::validate(prof);
   const int rv = bench.range(0, 3);
   const auto info = random_bits(bench.rng(), spb::info_bit_count(prof));
-  env.send(decode_job(prof, kSlot, rv, harq, true, tag, clean_llr(prof, der, rv, info, 40)), ring);
+  env.send(decode_job(prof, kSlot, rv, harq, new_data, tag, clean_llr(prof, der, rv, info, 40)), ring);
 }
 
 void check_cause(Env& env, int bit, const char* what) {
@@ -66,7 +66,9 @@ void check_running(Env& env, int r, const char* what) {
 // Non-zero RID and BID
 // -----------------------------------------------------------------------------
 // A response with an ID other than 0 carries OKAY here and still counts as an
-// error response on the transfer it completes in request order.
+// error response on the transfer it completes in request order. Every kind of
+// transfer is hit once: LLR, HARQ, encode information and descriptor reads,
+// output, HARQ and completion writes.
 SPB_TEST(axi_ids, 3000000) {
   Env env(bench);
   bench.reset(bench.range(2, 10));
@@ -83,16 +85,13 @@ SPB_TEST(axi_ids, 3000000) {
   int proc = 0;
   auto next_proc = [&] { return proc++ % 16; };
 
-  // Record writes whose response carries the wrong ID reach the ring model as failed
+  // First record write response of a ring with a wrong BID
   uint64_t bad_record_lo = 0;
   uint64_t bad_record_hi = 0;
   bool bad_record_seen = false;
   auto env_done = mem.on_write_done;
   mem.on_write_done = [&, env_done](uint64_t addr, int beats, int resp) {
-    if (!bad_record_seen && addr >= bad_record_lo && addr < bad_record_hi) {
-      bad_record_seen = true;
-      resp = kAxiRespSlverr;
-    }
+    if (addr >= bad_record_lo && addr < bad_record_hi && bench.top().axi_bid != 0) bad_record_seen = true;
     env_done(addr, beats, resp);
   };
 
@@ -122,6 +121,59 @@ SPB_TEST(axi_ids, 3000000) {
     check_info(env, uint32_t(r) | SPB_ERROR_INFO_WRITE, "output write with a wrong BID");
     check_cause(env, SPB_IRQ_DATA_ERROR, "output write with a wrong BID");
     check_running(env, r, "output write with a wrong BID");
+  }
+
+  // HARQ old-buffer read of a retransmission
+  {
+    const int r = 0;
+    const int p = next_proc();
+    const int first = tag++;
+    clean_job(env, p, first, r);
+    const uint64_t harq = env.sb.find(r, first)->harq_addr;
+    wait_for(env, [&] { return completed(env, r, first); }, kWaitLimit, "job before the HARQ read");
+    mem.add_error({false, harq, harq + 4096, -1, kAxiRespOkay, 1, kWrongId});
+    const int t = tag++;
+    clean_job(env, p, t, r, false);
+    expect_abort(env, r, t, spb::CAUSE_AXI_READ);
+    wait_for(env, [&] { return completed(env, r, t); }, kWaitLimit, "HARQ read with a wrong RID");
+    check_info(env, uint32_t(r), "HARQ read with a wrong RID");
+    check_cause(env, SPB_IRQ_DATA_ERROR, "HARQ read with a wrong RID");
+    check_running(env, r, "HARQ read with a wrong RID");
+  }
+
+  // HARQ write-back
+  {
+    const int r = 1;
+    const int t = tag++;
+    clean_job(env, next_proc(), t, r);
+    const uint64_t harq = env.sb.find(r, t)->harq_addr;
+    mem.add_error({true, harq, harq + 4096, -1, kAxiRespOkay, 1, kWrongId});
+    expect_abort(env, r, t, spb::CAUSE_AXI_WRITE);
+    wait_for(env, [&] { return completed(env, r, t); }, kWaitLimit, "HARQ write-back with a wrong BID");
+    check_info(env, uint32_t(r) | SPB_ERROR_INFO_WRITE, "HARQ write-back with a wrong BID");
+    check_cause(env, SPB_IRQ_DATA_ERROR, "HARQ write-back with a wrong BID");
+    check_running(env, r, "HARQ write-back with a wrong BID");
+  }
+
+  // Information read of an encode job
+  {
+    const int r = 0;
+    const uint64_t mark = env.alloc(0, 16);
+    const spb::Profile& prof = case_profile("small64");
+    spb::Job job;
+    job.op = spb::OP_ENCODE;
+    job.slot = kSlot;
+    job.rv = bench.range(0, 3);
+    job.tag = tag++;
+    job.input = spb::pack_bits(random_bits(bench.rng(), spb::info_bit_count(prof)));
+    job.length = int(job.input.size());
+    env.send(job, r);
+    mem.add_error({false, mark, env.sb.find(r, job.tag)->out_addr, -1, kAxiRespOkay, 1, kWrongId});
+    expect_abort(env, r, job.tag, spb::CAUSE_AXI_READ);
+    wait_for(env, [&] { return completed(env, r, job.tag); }, kWaitLimit, "encode information read with a wrong RID");
+    check_info(env, uint32_t(r), "encode information read with a wrong RID");
+    check_cause(env, SPB_IRQ_DATA_ERROR, "encode information read with a wrong RID");
+    check_running(env, r, "encode information read with a wrong RID");
   }
 
   // Descriptor read stops the ring and leaves the descriptor unconsumed
@@ -163,7 +215,7 @@ SPB_TEST(axi_ids, 3000000) {
     if (completed(env, r, t)) fail("job tag 0x%04x completed although its record write failed", t);
     check_info(env, uint32_t(r) | SPB_ERROR_INFO_WRITE | SPB_ERROR_INFO_CPL, "completion write with a wrong BID");
     check_cause(env, SPB_IRQ_CPL_ERROR, "completion write with a wrong BID");
-    env.apb.wr(reg::ring(r, SPB_RING_STATUS), SPB_RING_STATUS_CPL_ERROR);
+    env.restart_ring(r, SPB_RING_STATUS_CPL_ERROR);
     wait_for(env, [&] { return completed(env, r, t); }, kWaitLimit, "held record after the restart");
     check_running(env, r, "restart after the completion write");
   }
@@ -173,7 +225,7 @@ SPB_TEST(axi_ids, 3000000) {
   env.check_counters();
   const auto& n = env.sb.by_status;
   std::printf("jobs %d: converged %d failed %d aborted %d\n", env.sb.completed(), n[0], n[1], n[2]);
-  if (n[spb::ST_ABORTED] != 2) fail("%d jobs aborted, 2 expected", n[spb::ST_ABORTED]);
+  if (n[spb::ST_ABORTED] != 5) fail("%d jobs aborted, 5 expected", n[spb::ST_ABORTED]);
 }
 
 // -----------------------------------------------------------------------------

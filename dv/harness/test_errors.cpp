@@ -559,7 +559,7 @@ SPB_TEST(axi_errors, 3000000) {
 
     // Held records once each, in order, after the restart
     stopped_ring = -1;
-    env.apb.wr(reg::ring(r, SPB_RING_STATUS), SPB_RING_STATUS_CPL_ERROR);
+    env.restart_ring(r, SPB_RING_STATUS_CPL_ERROR);
     wait_for(env, [&] {
       for (int t : held)
         if (!completed(env, r, t)) return false;
