@@ -94,11 +94,13 @@ struct PhaseReader {
 
   PhaseReader(Env& e, int r) : env(e), ring(r) {}
 
-  // Every entry with the phase not expected next, so that no stale record looks new
+  // Every entry with the phase that software does not expect there next, so
+  // that no stale record looks new. Entries below the next index are read
+  // after the wrap.
   void clear_area() {
     const Ring& g = env.ring[ring];
     std::vector<uint8_t> area(size_t(SPB_CPL_BYTES) * g.cq_size(), 0);
-    for (size_t at = 12; at < area.size(); at += SPB_CPL_BYTES) area[at] = uint8_t(phase ^ 1);
+    for (uint32_t i = 0; i < g.cq_size(); ++i) area[SPB_CPL_BYTES * i + 12] = uint8_t(i >= next ? phase ^ 1 : phase);
     env.bench.mem().poke(g.cq_base, area);
   }
 
@@ -165,6 +167,9 @@ struct PhaseReader {
 SPB_TEST(cpl_error_phase, 3000000) {
   Env env(bench);
   setup(bench, env);
+  const spb::Profile& longp = case_profile("testcode");
+  env.load(kLongSlot, longp);
+  env.clear_w1c();
   const int r = 0;
   env.setup_ring(r, 4, 3, 0);
   Ring& g = env.ring[r];
@@ -259,22 +264,24 @@ SPB_TEST(cpl_error_phase, 3000000) {
     drain(what);
   }
 
-  // Four records in flight, from index 6 across the wrap. The jobs are
-  // accepted with their input held, their records held by a disabled ring,
-  // and the four record responses held until every AW is in.
+  // Four records in flight, from index 6 across the wrap. A long failing
+  // decode goes first, so the four jobs are accepted before any completes.
+  // Their records are then held by a disabled ring, and the four record
+  // responses are held until every AW is in.
   {
     const char* what = "four records in flight";
     while (g.cq_next != 6) {
       job();
       drain("records up to index 6");
     }
-    bool hold_input = true;
-    mem.read_gate = [&](uint64_t lo, uint64_t) {
-      return hold_input && !(lo >= g.sq_base && lo < g.sq_base + uint64_t(SPB_DESC_BYTES) * g.sq_size());
-    };
     const uint32_t accepted = env.apb.rd(SPB_ACCEPTED);
     std::vector<uint64_t> outputs;
-    for (int i = 0; i < 4; ++i) {
+    const int rv = bench.range(0, 3);
+    std::vector<int8_t> noise(spb::tx_bit_count(longp, rv));
+    for (auto& x : noise) x = int8_t(bench.range(-20, 20));
+    env.send(decode_job(longp, kLongSlot, rv, proc++ % 16, true, tag++, noise), r);
+    outputs.push_back(env.sb.find(r, tag - 1)->out_addr);
+    for (int i = 1; i < 4; ++i) {
       job();
       outputs.push_back(env.sb.find(r, tag - 1)->out_addr);
     }
@@ -287,7 +294,6 @@ SPB_TEST(cpl_error_phase, 3000000) {
         if (addr >= out && addr < out + kOutBytes) ++outputs_done;
       count_outputs(addr, beats, resp);
     };
-    hold_input = false;
     wait_for(env, [&] { return outputs_done >= 4 && mem.idle(); }, kWaitLimit, "outputs of four jobs");
     mem.on_write_done = count_outputs;
     bench.step(200);
@@ -316,7 +322,6 @@ SPB_TEST(cpl_error_phase, 3000000) {
     for (int i = 0; i < 4; ++i) job();
     drain(what);
     mem.write_gate = nullptr;
-    mem.read_gate = nullptr;
   }
 
   // Once more around the ring
