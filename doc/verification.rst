@@ -121,7 +121,9 @@ test compares each result with the model bit for bit (Section 3).
      - Interface Specification, Section 5.4
      - abort_top (before decoding, while decoding, in the HARQ write-back, after
        completion, while the result is under way), abort_wb_data_offload (while the
-       output writes wait for their responses), harq_abort, harq_late_abort, ring_abort,
+       output writes wait for their responses), abort_wb_data_multi_offload (with the
+       output writes of two or three jobs owed, and with both output bursts of an encode
+       job owed), abort_write_error_offload, harq_abort, harq_late_abort, ring_abort,
        ring_late_aborts (also after the result has left the core, before its output
        data), dec_core_abort, with the Offload I/O checker asserting that an abort which
        names a job before its completion leaves ends a converged or failed job as
@@ -228,7 +230,9 @@ The unit requirements of the statement of work are listed below.
      - Interface Specification, Section 4.4
      - dma_errors, ring_desc_error, ring_cpl_error, ring_data_errors,
        ring_harq_read_error, ring_encode_read_error, axi_errors_offload, axi_ids_offload
-       (non-zero RID and BID with OKAY on every kind of transfer)
+       (non-zero RID with OKAY on descriptor, LLR, HARQ old-buffer and encode information
+       reads, non-zero BID with OKAY on output, HARQ write-back and completion writes),
+       cpl_error_phase_offload
      - passes
    * - Depuncturing in k-SR order
      - Interface Specification, Section 2.1, and Decoding Algorithm, Section 9
@@ -379,8 +383,8 @@ The corner cases of the statement of work and the reset rules are listed below.
      - passes
    * - A job is aborted during DMA write-back
      - abort_top_offload (HARQ write-back with responses held), abort_wb_data_offload
-       (output writes with responses held, before the record), harq_abort and
-       ring_abort in the unit testbenches
+       (output writes with responses held, before the record), abort_wb_data_multi_offload
+       (several output writes owed), harq_abort and ring_abort in the unit testbenches
      - passes
    * - No port accepts a transfer while in reset
      - reset_first_cycle, and reset_cut_first_access with reset asserted while
@@ -445,8 +449,22 @@ follows.
    * - Abort and the job's completion
      - abort_top, harq_late_abort, ring_late_aborts
      - passes
+   * - Abort and an error response on the job's output write
+     - abort_write_error_offload. The abort comes first on a decode job whose one output
+       burst is held at its SLVERR response. The SLVERR comes first on the first of the
+       two output bursts of an encode job, and the abort meets the second response
+       still owed. Each order runs twice, and each job must end ABORTED with cause
+       AXI_WRITE, with DATA_ERROR and ERROR_INFO set
+     - passes
    * - Two jobs on one HARQ process
      - harq_lock_one_process, ring_harq_one_process, abort_top
+     - passes
+   * - Two Offload jobs on different HARQ processes
+     - harq_two_holders_offload. The memory holds the first job's write-back response
+       while the next job, a retransmission on another process, must read its old
+       buffer and issue its own write-back. The first job must complete first. The
+       cover point c_two_holders is required. A coverage model of this test hit it in
+       793 cycles, and make coverage was not run with it
      - passes
    * - IRQ cause event and its W1C clear
      - pm_w1c
@@ -460,7 +478,9 @@ follows.
      - passes
    * - CQ_SIZE write and a record write in flight
      - cq_size_in_flight_offload (growing and shrinking with a record in flight, and
-       shrinking below CQ_TAIL with none)
+       shrinking below CQ_TAIL with none), cq_resize_offload (CQ_TAIL 7 of 8 entries
+       reads 3 after a change to 4 entries and still 3 after the change back to 8, and
+       a shrink to CQ_TAIL 0 keeps the phase)
      - passes
    * - CTRL.ENABLE cleared and a descriptor fetch picked in that cycle
      - status_idle_disable_offload (CTRL.ENABLE cleared at 16 offsets from a failed
@@ -468,6 +488,16 @@ follows.
      - passes. Whether one of the offsets meets the cycle of the pick is not measured
    * - Completion write error on one ring
      - ring_cpl_error, axi_errors_offload
+     - passes
+   * - Completion write error with later record writes in flight, and CPL_ERROR
+       cleared after software consumed records beyond CQ_TAIL
+     - cpl_error_phase_offload on an 8-entry ring, with software that follows the
+       phase, moves CQ_HEAD past every record it reads and must read each completion
+       once. An SLVERR whose data reaches memory is read by software before the
+       restart, an OKAY response with a non-zero BID is read after it, and an SLVERR
+       hits the first of four records in flight from index 6 across the wrap. The
+       harness fails a record written while CPL_ERROR is set, or written again before
+       the dropped responses are in
      - passes
 
 7. Sign-off

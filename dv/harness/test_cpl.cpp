@@ -160,10 +160,10 @@ struct PhaseReader {
 // Software follows the phase and moves CQ_HEAD past every record it reads,
 // also past a record whose write got an error response but reached memory
 // (Interface Specification, Section 4.4). The ring must go on after CPL_ERROR
-// is cleared, and software must read each completion once. Three cases on an
-// 8-entry ring: SLVERR on a lone record, read before the restart; OKAY with a
-// wrong BID, read after it; SLVERR on the first of four records in flight,
-// which span the wrap.
+// is cleared, and software must read each completion once. An 8-entry ring
+// gets an SLVERR on a lone record, read before the restart, then OKAY with a
+// wrong BID, read after it, then an SLVERR on the first of four records in
+// flight, which span the wrap.
 SPB_TEST(cpl_error_phase, 3000000) {
   Env env(bench);
   setup(bench, env);
@@ -190,7 +190,9 @@ SPB_TEST(cpl_error_phase, 3000000) {
   // Record write errors and record writes in flight
   int errors = 0;
   int records_in_flight = 0;
-  auto in_ring = [&](uint64_t addr) { return addr >= g.cq_base && addr < g.cq_base + uint64_t(SPB_CPL_BYTES) * g.cq_size(); };
+  auto in_ring = [&](uint64_t addr) {
+    return addr >= g.cq_base && addr < g.cq_base + uint64_t(SPB_CPL_BYTES) * g.cq_size();
+  };
   auto env_aw = mem.on_aw;
   mem.on_aw = [&, env_aw](uint64_t addr, int beats) {
     if (in_ring(addr)) records_in_flight += beats;
@@ -240,6 +242,7 @@ SPB_TEST(cpl_error_phase, 3000000) {
     check_stopped(t, what);
     const uint32_t head = ring_reg(env, r, SPB_RING_CQ_HEAD);
     std::printf("%s at index %u: software read it, CQ_HEAD %u\n", what, t, head);
+    if (head != (t + 1) % g.cq_size()) fail("harness: CQ_HEAD %u after software read index %u", head, t);
     env.restart_ring(r, SPB_RING_STATUS_CPL_ERROR);
     for (int i = 0; i < 3; ++i) job();
     drain(what);
@@ -275,6 +278,7 @@ SPB_TEST(cpl_error_phase, 3000000) {
       drain("records up to index 6");
     }
     const uint32_t accepted = env.apb.rd(SPB_ACCEPTED);
+    const int completed_before = env.sb.completed();
     std::vector<uint64_t> outputs;
     const int rv = bench.range(0, 3);
     std::vector<int8_t> noise(spb::tx_bit_count(longp, rv));
@@ -297,7 +301,7 @@ SPB_TEST(cpl_error_phase, 3000000) {
     wait_for(env, [&] { return outputs_done >= 4 && mem.idle(); }, kWaitLimit, "outputs of four jobs");
     mem.on_write_done = count_outputs;
     bench.step(200);
-    if (records_in_flight != 0 || env.sb.completed() != int(env.sb.done_log.size()))
+    if (records_in_flight != 0 || env.sb.completed() != completed_before)
       fail("harness: records written while the ring is disabled");
 
     uint64_t lo, hi;
@@ -310,13 +314,15 @@ SPB_TEST(cpl_error_phase, 3000000) {
     const int before = errors;
     const size_t read_before = reader.seen.size();
     set_ring_enable(env, r, true);
-    reader.run_until([&] { return records_in_flight >= 4; }, 5000, "four record writes issued with their responses held");
+    reader.run_until([&] { return records_in_flight >= 4; }, 5000,
+                     "four record writes issued with their responses held");
     hold_records = false;
     reader.run_until([&] { return errors > before && records_in_flight == 0; }, kWaitLimit, what);
     reader.poll();
     const size_t read = reader.seen.size() - read_before;
     std::printf("%s: software read %zu records with the new phase before the restart, CQ_HEAD %u\n", what, read,
                 reader.next);
+    if (read != 4) fail("harness: software read %zu of the four records that reached memory", read);
     check_stopped(6, what);
     env.restart_ring(r, SPB_RING_STATUS_CPL_ERROR);
     for (int i = 0; i < 4; ++i) job();
