@@ -63,10 +63,10 @@ mkdir -p "$work"
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------
-# A listed check whose sby run ends FAIL with a failed assertion or unreached
-# cover that the expression matches is reported as KNOWN and does not fail
-# the run. Any other outcome of a listed check (time-out, error, undecided
-# induction, another message) fails as usual.
+# A listed check whose sby run ends FAIL, with every failed assertion and
+# unreached cover it reports matched by the expression, is reported as KNOWN
+# and does not fail the run. Any other outcome of a listed check (time-out,
+# error, undecided induction, one more failed property) fails as usual.
 known_file=dv/formal/known_failures.txt
 declare -A known_pattern=()
 declare -A known_reason=()
@@ -103,6 +103,17 @@ task_option() {
                    section == "[options]" && $1 == key { print $2; exit }' "$1"
 }
 
+# Failed assertions and unreached covers, one a line, from the full summary
+# that sby writes into the status file. The log's own summary stops at five
+# properties, so it cannot show that every failure is the listed one.
+failed_properties() {
+  [[ -f $1 ]] || return 0
+  awk '/^unreached cover statements:/ { unreached = 1; next }
+       unreached && /^  / { sub(/^ +/, ""); print "unreached cover " $0; next }
+       { unreached = 0 }
+       /^ *failed assertion / { sub(/^ +/, ""); print }' "$1" | sort -u
+}
+
 # -----------------------------------------------------------------------------
 # One check, its verdict line written next to its log
 # -----------------------------------------------------------------------------
@@ -110,7 +121,7 @@ run_check() {
   local name=$1 task=$2
   local dir=$work/${name}_${task}
   local log=$work/${name}_${task}.log
-  local start rc seconds verdict detail result mode depth engine failed
+  local start rc seconds verdict detail result mode depth engine failed unmatched
   start=$(date +%s)
 
   ( cd dv/formal && timeout "$limit" sby -f -d "$dir" "$name.sby" "$task" ) >"$log" 2>&1
@@ -123,17 +134,21 @@ run_check() {
   mode=$(task_option "$dir/config.sby" mode 2>/dev/null)
   depth=$(task_option "$dir/config.sby" depth 2>/dev/null)
   engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$dir/config.sby" 2>/dev/null)
-  failed=$(grep -h "failed assertion\|unreached cover" "$log" | sed 's/.*summary: *//' | head -3)
+  failed=$(failed_properties "$dir/$result")
 
   if [[ $rc -eq 124 ]]; then
     detail="timed out after ${limit} s"
   elif [[ $rc -ne 0 || $result != PASS ]]; then
     detail="sby ${result:-gave no status} (rc $rc), log $log"
-    [[ -n $failed ]] && detail="$detail; $(echo "$failed" | paste -sd';' -)"
-    if [[ -n ${known_pattern["$name $task"]+set} && $result == FAIL && -n $failed ]] \
-       && grep -Eq -- "${known_pattern["$name $task"]}" <<<"$failed"; then
-      verdict=KNOWN
-      detail="$detail; known failure: ${known_reason["$name $task"]}"
+    [[ -n $failed ]] && detail="$detail; $(echo "$failed" | head -3 | paste -sd';' -)"
+    if [[ -n ${known_pattern["$name $task"]+set} && $result == FAIL && -n $failed ]]; then
+      unmatched=$(grep -Ev -- "${known_pattern["$name $task"]}" <<<"$failed")
+      if [[ -z $unmatched ]]; then
+        verdict=KNOWN
+        detail="$detail; known failure: ${known_reason["$name $task"]}"
+      else
+        detail="$detail; not the listed failure: $(echo "$unmatched" | head -1)"
+      fi
     fi
   else
     case $mode in

@@ -162,15 +162,21 @@ def run_test(test, problems):
 
 def verdict(test, category, reason, text, known):
     """PASS, KNOWN or FAIL line of one test. A listed test is known only when it
-    fails and prints its listed failure message."""
+    fails, prints at least one FAIL line, and its listed message matches every
+    FAIL line it prints."""
     name = test["name"]
     if name not in known:
         return ("PASS" if category == "pass" else "FAIL"), reason
     pattern, why = known[name]
     if category == "pass":
         return "PASS", "listed as a known failure, remove its line"
-    if category == "fail" and pattern.search(text):
+    failures = [line.strip() for line in text.splitlines()[1:] if line.startswith("FAIL")]
+    other = [line for line in failures if not pattern.search(line)]
+    if category == "fail" and failures and not other:
         return "KNOWN", f"{reason} [{why}]"
+    if category == "fail" and other:
+        return "FAIL", (f"{reason}; {len(other)} of {len(failures)} FAIL lines not the listed message, "
+                        f"first '{other[0][:160]}' (listed as a known failure with message /{pattern.pattern}/)")
     return "FAIL", f"{reason} (listed as a known failure with message /{pattern.pattern}/)"
 
 

@@ -6,7 +6,9 @@
 // macro simulation models. The sizes make spb_ram pick every fakeram7 kind it
 // can choose (fakeram7_64x21 never wins the cost rule) and spb_ram_1r1w every
 // fakeregfile kind, most of them tiled in two rows or columns. +hold=1 also
-// checks that read data stays until the next read.
+// checks that read data stays until the next read. Wrong read data and data
+// not held are counted and reported apart, because only the second is a
+// known failure of the macro path.
 module tb_ram;
 
   localparam int PORTS  = 13;
@@ -19,7 +21,8 @@ module tb_ram;
   logic clk = 1'b0;
   logic run = 1'b0;
   logic hold_check = 1'b0;
-  int   errors      [PORTS];
+  int   read_errors [PORTS];
+  int   hold_errors [PORTS];
   int   checked     [PORTS];
 
   always #5 clk = ~clk;
@@ -30,16 +33,18 @@ module tb_ram;
       .WIDTH(PORT_WIDTH[port]),
       .DUAL (PORT_DUAL[port])
     ) u_port (
-      .clk       (clk),
-      .run       (run),
-      .hold_check(hold_check),
-      .errors    (errors[port]),
-      .checked   (checked[port])
+      .clk        (clk),
+      .run        (run),
+      .hold_check (hold_check),
+      .read_errors(read_errors[port]),
+      .hold_errors(hold_errors[port]),
+      .checked    (checked[port])
     );
   end
 
   initial begin
-    int total_errors;
+    int total_read_errors;
+    int total_hold_errors;
     int total_checked;
     int fewest;
 
@@ -50,11 +55,13 @@ module tb_ram;
     run <= 1'b0;
     repeat (4) @(posedge clk);
 
-    total_errors  = 0;
-    total_checked = 0;
-    fewest        = CYCLES;
+    total_read_errors = 0;
+    total_hold_errors = 0;
+    total_checked     = 0;
+    fewest            = CYCLES;
     for (int port = 0; port < PORTS; port++) begin
-      total_errors += errors[port];
+      total_read_errors += read_errors[port];
+      total_hold_errors += hold_errors[port];
       total_checked += checked[port];
       if (checked[port] < fewest) begin
         fewest = checked[port];
@@ -63,12 +70,17 @@ module tb_ram;
 `ifdef SPB_SYNTH_MACROS
     $display("ram: RAM wrappers mapped to the macro models");
 `endif
-    if (total_errors == 0 && fewest >= 1000) begin
+    if (total_read_errors == 0 && total_hold_errors == 0 && fewest >= 1000) begin
       $display("PASS ram: %0d reads checked on %0d wrappers, at least %0d each", total_checked, PORTS, fewest);
-    end else if (total_errors == 0) begin
+    end
+    if (fewest < 1000) begin
       $display("FAIL ram: only %0d reads checked on one wrapper", fewest);
-    end else begin
-      $display("FAIL ram: %0d errors in %0d reads", total_errors, total_checked);
+    end
+    if (total_read_errors != 0) begin
+      $display("FAIL ram: %0d read data errors in %0d reads", total_read_errors, total_checked);
+    end
+    if (total_hold_errors != 0) begin
+      $display("FAIL ram: %0d read data words not held between reads", total_hold_errors);
     end
     $finish;
   end

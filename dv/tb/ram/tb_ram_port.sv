@@ -10,7 +10,8 @@ module tb_ram_port #(
   input  logic clk,
   input  logic run,
   input  logic hold_check,
-  output int   errors,
+  output int   read_errors,
+  output int   hold_errors,
   output int   checked
 );
 
@@ -95,7 +96,8 @@ module tb_ram_port #(
     read_q       = 1'b0;
     read_known_q = 1'b0;
     held_known_q = 1'b0;
-    errors       = 0;
+    read_errors  = 0;
+    hold_errors  = 0;
     checked      = 0;
   end
 
@@ -115,8 +117,8 @@ module tb_ram_port #(
       if (read_known_q) begin
         checked <= checked + 1;
         if (rdata !== read_data_q) begin
-          errors <= errors + 1;
-          if (errors < REPORTED) begin
+          read_errors <= read_errors + 1;
+          if (read_errors < REPORTED) begin
             $display("FAIL ram %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, rdata, read_data_q);
           end
         end
@@ -124,9 +126,9 @@ module tb_ram_port #(
       held_known_q <= read_known_q;
       held_data_q  <= read_data_q;
     end else if (hold_check && held_known_q && rdata !== held_data_q) begin
-      errors       <= errors + 1;
+      hold_errors  <= hold_errors + 1;
       held_known_q <= 1'b0;
-      if (errors < REPORTED) begin
+      if (hold_errors < REPORTED) begin
         $display("FAIL ram %0dx%0d: read data %h not held, expected %h", DEPTH, WIDTH, rdata,
                  held_data_q);
       end
