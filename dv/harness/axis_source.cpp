@@ -33,6 +33,7 @@ void AxisSource::drive() {
   if (!valid_ && !bursts_.empty() && !stall_ && (offer_in_reset || !bench_.in_reset()) && !bench_.chance(traffic.valid_gap)) {
     load_beat();
     valid_ = true;
+    if (beat_ == 0 && bursts_.front().on_offer) bursts_.front().on_offer(bench_.cycle());
   }
   t.axis_in_tvalid = valid_;
   if (valid_) {

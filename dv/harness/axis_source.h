@@ -18,6 +18,7 @@ struct AxisBurst {
   uint64_t header = 0;                      // TUSER of the first beat
   std::vector<uint8_t> llr;                 // LLR bytes in burst order
   int beats = -1;                           // TLAST position, ceil(llr / 8) when negative
+  std::function<void(uint64_t cycle)> on_offer;    // header beat first driven
   std::function<void(uint64_t cycle)> on_accept;   // header beat taken
   std::function<void(uint64_t cycle)> on_done;     // last beat taken
 };

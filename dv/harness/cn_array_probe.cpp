@@ -27,7 +27,7 @@ void CnArrayProbe::sample(int valid, int fire, int frames, int first, uint64_t c
     int& job = job_of_frame_[frame];
 
     // New job on this frame identifier
-    if (first_layer && (job < 0 || (later_layer_[frame] && now > last_[frame] + kReuseGap))) {
+    if (first_layer && slot_taken_[frame]) {
       CnArrayJob j;
       j.first_edge = now;
       j.gf256 = cfg >> (8 * lane + 7) & 1;
@@ -35,12 +35,9 @@ void CnArrayProbe::sample(int valid, int fire, int frames, int first, uint64_t c
       j.frame = frame;
       jobs_.push_back(j);
       job = int(jobs_.size() - 1);
-      later_layer_[frame] = false;
-    } else if (!first_layer) {
-      later_layer_[frame] = true;
+      slot_taken_[frame] = false;
     }
     if (job >= 0) jobs_[size_t(job)].last_edge = now;
-    last_[frame] = now;
   }
 }
 
@@ -55,6 +52,7 @@ void CnArrayProbe::sample_slots(int busy, int start, int frames) {
     e.frame = frames >> (kFrameBits * s) & (kFrames - 1);
     if (busy >> (1 - s) & 1) e.other_frame = frames >> (kFrameBits * (1 - s)) & (kFrames - 1);
     starts_.push_back(e);
+    slot_taken_[e.frame] = true;
   }
 }
 

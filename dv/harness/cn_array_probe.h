@@ -49,11 +49,6 @@ class CnArrayProbe {
   static CnArrayProbe* active;
 
  private:
-  // A frame identifier is reused only after staging a new job, far more
-  // than this many cycles after its previous job's last edge. Within a job,
-  // a late first-layer edge on one lane may follow the next layer on another.
-  static constexpr uint64_t kReuseGap = 64;
-
   std::vector<uint8_t> busy_;
   std::vector<uint8_t> fired_;
   std::vector<uint8_t> slot_empty_;
@@ -63,9 +58,12 @@ class CnArrayProbe {
   static constexpr int kFrames = 8;
   static constexpr int kFrameBits = 3;
 
+  // A new job on a frame identifier starts at the first edge after the frame
+  // takes a decoding slot. Within a job, a first-layer edge on one lane can
+  // follow later layers on another after a long pause of the frame (weight-12
+  // rows of the N = 682 code), so an edge alone cannot tell a new job.
   int job_of_frame_[kFrames] = {-1, -1, -1, -1, -1, -1, -1, -1};
-  bool later_layer_[kFrames] = {};
-  uint64_t last_[kFrames] = {};
+  bool slot_taken_[kFrames] = {};
 };
 
 }  // namespace tb

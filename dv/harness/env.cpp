@@ -187,6 +187,8 @@ void Env::send(const spb::Job& job, int ring_index, int beats) {
   };
   const size_t index = input_arrived.size();
   input_arrived.push_back(0);
+  input_offered.push_back(0);
+  burst.on_offer = [this, index](uint64_t cycle) { input_offered[index] = cycle; };
   burst.on_done = [this, index](uint64_t cycle) { input_arrived[index] = cycle; };
   bench.source().push(std::move(burst));
 }
@@ -251,6 +253,7 @@ void Env::send(const spb::Job& job, int r, int beats) {
   const Posted posted = write_descriptor(job, r);
   accept_posted(posted, slot[job.slot & 7].accept());
   input_arrived.push_back(0);
+  input_offered.push_back(bench.cycle());
   input_end_.push_back(posted.buf.in + std::max<uint64_t>(job.input.size(), 1) - 1);
   doorbell(r);
 }

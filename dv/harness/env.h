@@ -105,6 +105,11 @@ class Env {
   std::vector<uint64_t> input_arrived;
   void note_read(uint64_t addr, int beats);
 
+  // Cycle at which the input of every job sent was offered: its header beat
+  // first driven in Inline, its descriptor and input written to memory in
+  // Offload. In send order, 0 until then.
+  std::vector<uint64_t> input_offered;
+
  private:
   Posted write_descriptor(const spb::Job& job, int ring);
   void doorbell(int ring);

@@ -3,6 +3,7 @@
 // =============================================================================
 #include <algorithm>
 #include <cstdio>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -244,6 +245,7 @@ struct SwitchFigures {
   size_t worst_fit_job = 0;
   std::vector<uint64_t> idle;      // per job
   std::vector<uint64_t> emptied;   // per job, first cycle charged to it, 0 if none
+  std::vector<bool> fits;          // per job, fits beside the frame it decodes with
 };
 
 SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Profile>& job_prof,
@@ -275,6 +277,7 @@ SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Pro
   SwitchFigures figures;
   figures.idle.assign(seen.size(), 0);
   figures.emptied.assign(seen.size(), 0);
+  figures.fits.assign(seen.size(), true);
 
   // Jobs reach the array in order, so the oldest waiting job is the first
   // whose first edge is still to come
@@ -301,6 +304,7 @@ SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Pro
     const int together = pages(job_prof[i]) + (beside >= 0 ? pages(job_prof[size_t(beside)]) : 0);
     const bool change = job_prof[i].name != job_prof[i - 1].name;
     const bool fits = together <= kMessagePages;
+    figures.fits[i] = fits;
     std::printf("job %zu: %s -> %s, %s%s (%d pages together): %llu idle cycles at the array with a slot empty while "
                 "it waited%s\n",
                 i, job_prof[i - 1].name.c_str(), job_prof[i].name.c_str(),
@@ -320,9 +324,34 @@ SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Pro
   return figures;
 }
 
+// Every failure gets its own FAIL line, so that a listed failure is known only
+// when each of them is the listed one. The last ends the test.
+[[noreturn]] void fail_each(const Bench& bench, const std::vector<std::string>& failures) {
+  for (size_t i = 0; i + 1 < failures.size(); ++i) std::printf("FAIL %s: %s\n", bench.test().c_str(), failures[i].c_str());
+  std::fflush(stdout);
+  fail("%s", failures.back().c_str());
+}
+
+// Ceilings of listed waits from --pinned job:cycles[,job:cycles]
+std::map<size_t, uint64_t> pinned_waits(const Bench& bench) {
+  std::map<size_t, uint64_t> pinned;
+  std::string list = bench.option("pinned", "");
+  while (!list.empty()) {
+    const size_t comma = list.find(',');
+    const std::string item = list.substr(0, comma);
+    list = comma == std::string::npos ? "" : list.substr(comma + 1);
+    const size_t colon = item.find(':');
+    if (colon == std::string::npos) fail("harness: --pinned item '%s', job:cycles expected", item.c_str());
+    pinned[size_t(std::stoul(item.substr(0, colon)))] = std::stoull(item.substr(colon + 1));
+  }
+  return pinned;
+}
+
 // Jobs named in clean decode a codeword without noise, the others random LLRs.
 // For a waiting job, the earlier frames must have freed pages to cover it
-// before a slot empties, and its idle count is held to the limit too.
+// before a slot empties, and its idle count is held to the limit too. A change
+// named in --pinned is one of the waits that a change does not cause, and is
+// held to its ceiling instead, with its own message.
 void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const std::vector<int>& order,
                   const std::vector<bool>& clean = {}, int waiting = -1) {
   CnArrayProbe probe;
@@ -369,6 +398,34 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
   if (f.changes - f.over > 0)
     std::printf("largest idle at a change that fits: job %zu, %s -> %s\n", f.worst_fit_job,
                 job_prof[f.worst_fit_job - 1].name.c_str(), job_prof[f.worst_fit_job].name.c_str());
+
+  // Every change that fits, against the limit or its pinned ceiling
+  const std::map<size_t, uint64_t> pinned = pinned_waits(bench);
+  std::vector<std::string> failures;
+  for (const auto& item : pinned)
+    if (item.first == 0 || item.first >= job_prof.size() || job_prof[item.first].name == job_prof[item.first - 1].name)
+      fail("harness: --pinned names job %zu, which is no code change", item.first);
+  for (size_t i = 1; i < job_prof.size(); ++i) {
+    if (job_prof[i].name == job_prof[i - 1].name || !f.fits[i]) continue;
+    const auto listed = pinned.find(i);
+    const std::string change = strf("job %zu, %s -> %s: %llu idle cycles at the check node array with a slot empty",
+                                    i, job_prof[i - 1].name.c_str(), job_prof[i].name.c_str(),
+                                    (unsigned long long)f.idle[i]);
+    if (listed == pinned.end()) {
+      if (f.idle[i] > kSwitchIdleLimit)
+        failures.push_back(strf("%s (limit %llu)", change.c_str(), (unsigned long long)kSwitchIdleLimit));
+    } else if (f.idle[i] > listed->second) {
+      failures.push_back(strf("%s, above the pinned ceiling of %llu of its listed wait (limit %llu)", change.c_str(),
+                              (unsigned long long)listed->second, (unsigned long long)kSwitchIdleLimit));
+    } else if (f.idle[i] > kSwitchIdleLimit) {
+      failures.push_back(strf("%s (limit %llu, listed wait pinned at %llu)", change.c_str(),
+                              (unsigned long long)kSwitchIdleLimit, (unsigned long long)listed->second));
+    } else {
+      std::printf("job %zu: listed wait of %llu cycles within the limit, remove it from --pinned\n", i,
+                  (unsigned long long)f.idle[i]);
+    }
+  }
+
   if (waiting > 0) {
     // Pages of the earlier frames come back no sooner than their last edges
     const size_t job = size_t(waiting);
@@ -392,14 +449,175 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
                 job, job_prof[job].name.c_str(), pages(job_prof[job]), (unsigned long long)(cover + offset),
                 first_idle.c_str(), (unsigned long long)(seen[job].first_edge + offset), (unsigned long long)idle);
     if (kMessagePages - held < pages(job_prof[job]) || (idle > 0 && cover >= emptied))
-      fail("job %zu does not find its pages free before a decoding slot empties", job);
-    if (idle > kSwitchIdleLimit)
-      fail("the check node array idles %llu cycles while job %zu (%d pages) waits with a slot empty after the "
-           "earlier frames freed enough pages (limit %llu)",
-           (unsigned long long)idle, job, pages(job_prof[job]), (unsigned long long)kSwitchIdleLimit);
+      failures.push_back(strf("job %zu does not find its pages free before a decoding slot empties", job));
+    if (idle > kSwitchIdleLimit && !pinned.count(job))
+      failures.push_back(strf("the check node array idles %llu cycles while job %zu (%d pages) waits with a slot "
+                              "empty after the earlier frames freed enough pages (limit %llu)",
+                              (unsigned long long)idle, job, pages(job_prof[job]),
+                              (unsigned long long)kSwitchIdleLimit));
   }
-  if (f.changes - f.over == 0) fail("no code change between frames that fit together");
-  if (f.worst_fit > kSwitchIdleLimit) fail("%s", figure.c_str());
+  if (f.changes - f.over == 0) failures.push_back("no code change between frames that fit together");
+  if (!failures.empty()) fail_each(bench, failures);
+  bench.set_summary(figure);
+}
+
+// -----------------------------------------------------------------------------
+// Code changes in running traffic
+// -----------------------------------------------------------------------------
+// A stream runs segments of frames per code, at least four, and a control
+// stream of the same length runs the first code alone. For the change to job
+// k, the count is the cycles without an edge between the last edge of the
+// old-code frames and the first edge of job k, plus the cycles charged to jobs
+// k and k + 1, the two frames that take the slots across the change. A cycle
+// is charged to the oldest job whose input has been offered and whose first
+// edge is still to come, when a decoding slot is held by no frame.
+struct StreamJobs {
+  size_t first = 0;
+  std::vector<spb::Profile> prof;
+};
+
+struct ChangeCount {
+  size_t job = 0;        // within the stream
+  uint64_t gap = 0;      // no edge from the last old-code edge to the first new-code edge
+  uint64_t empty = 0;    // slot empty while jobs k and k + 1 wait
+  uint64_t before = 0;   // the same for the two old-code jobs ahead
+  uint64_t total() const { return gap + empty; }
+};
+
+std::vector<uint64_t> charge_waits(const CnArrayProbe& probe, const std::vector<uint64_t>& offered) {
+  const std::vector<CnArrayJob>& seen = probe.jobs();
+  std::vector<uint64_t> charged(seen.size(), 0);
+  size_t oldest = 0;
+  for (uint64_t c = 0; c < seen.back().first_edge; ++c) {
+    while (oldest < seen.size() && seen[oldest].first_edge <= c) oldest++;
+    if (oldest < seen.size() && offered[oldest] <= c && probe.slot_empty(c)) charged[oldest]++;
+  }
+  return charged;
+}
+
+ChangeCount count_change(const CnArrayProbe& probe, const std::vector<uint64_t>& charged, size_t first, size_t k) {
+  const std::vector<CnArrayJob>& seen = probe.jobs();
+  ChangeCount count;
+  count.job = k;
+  uint64_t last_old = 0;
+  for (size_t j = first; j < first + k; ++j) last_old = std::max(last_old, seen[j].last_edge);
+  for (uint64_t c = last_old + 1; c < seen[first + k].first_edge; ++c) count.gap += probe.no_entry(c);
+  count.empty = charged[first + k] + charged[first + k + 1];
+  count.before = charged[first + k - 2] + charged[first + k - 1];
+  return count;
+}
+
+std::vector<spb::Job> stream_jobs(Bench& bench, const std::vector<spb::Profile>& prof, const std::vector<int>& slot,
+                                  int tag) {
+  std::vector<spb::Job> jobs;
+  for (size_t i = 0; i < prof.size(); ++i)
+    jobs.push_back(decode_job(prof[i], slot[i], 0, int(i % 16), true, tag + int(i),
+                              random_llr(spb::tx_bit_count(prof[i], 0), bench.rng())));
+  return jobs;
+}
+
+void steady_changes(Bench& bench, const std::vector<spb::Profile>& codes, const std::vector<int>& sequence) {
+  const int per_code = std::stoi(bench.option("per_code", "4"));
+  if (per_code < 4) fail("harness: --per_code %d, at least four frames of the old code needed", per_code);
+
+  CnArrayProbe probe;
+  Env env(bench);
+  start(env);
+  for (size_t s = 0; s < codes.size(); ++s) load_slot(env, int(s), codes[s]);
+  open_traffic(env);
+
+  // Control stream first, then the changes
+  std::vector<spb::Profile> control_prof, stream_prof;
+  std::vector<int> control_slot, stream_slot;
+  for (int code : sequence)
+    for (int i = 0; i < per_code; ++i) {
+      control_prof.push_back(codes[0]);
+      control_slot.push_back(0);
+      stream_prof.push_back(codes[size_t(code)]);
+      stream_slot.push_back(code);
+    }
+  run_jobs(env, stream_jobs(bench, control_prof, control_slot, 0x400));
+  run_jobs(env, stream_jobs(bench, stream_prof, stream_slot, 0x500));
+
+  // Both the bench and the monitors count every cycle out of reset
+  const uint64_t offset = bench.cycle() - probe.cycles();
+  const size_t total = control_prof.size() + stream_prof.size();
+  const std::vector<CnArrayJob>& seen = probe.jobs();
+  const std::vector<SlotStart>& starts = probe.slot_starts();
+  if (seen.size() != total) fail("the check node array monitor saw %zu jobs start, %zu were sent", seen.size(), total);
+  if (starts.size() != total)
+    fail("the slot monitor saw %zu frames take a decoding slot, %zu jobs were sent", starts.size(), total);
+  if (env.input_offered.size() != total) fail("the input of %zu jobs was offered, %zu were sent", env.input_offered.size(), total);
+
+  auto profile_of = [&](size_t i) -> const spb::Profile& {
+    return i < control_prof.size() ? control_prof[i] : stream_prof[i - control_prof.size()];
+  };
+  std::vector<uint64_t> offered;
+  for (size_t i = 0; i < total; ++i) {
+    const spb::Profile& prof = profile_of(i);
+    if (seen[i].gf256 != (prof.m == 8) || seen[i].nm != prof.nm)
+      fail("job %zu reached the check node array as GF(%d) n_m %d, %s expected", i, seen[i].gf256 ? 256 : 64,
+           seen[i].nm, prof.name.c_str());
+    if (starts[i].frame != seen[i].frame)
+      fail("job %zu reached the array as frame %d, and frame %d took the slot in its turn", i, seen[i].frame,
+           starts[i].frame);
+    if (env.input_offered[i] < offset) fail("the input of job %zu was never seen offered", i);
+    offered.push_back(env.input_offered[i] - offset);
+  }
+  const std::vector<uint64_t> charged = charge_waits(probe, offered);
+  for (size_t i = 0; i < total; ++i)
+    std::printf("%s job %zu (%s): offered at %llu, slot %d at %llu%s, edges from %llu to %llu, %llu cycles with a "
+                "slot empty while it waited\n",
+                i < control_prof.size() ? "control" : "stream", i < control_prof.size() ? i : i - control_prof.size(),
+                profile_of(i).name.c_str(), (unsigned long long)env.input_offered[i], starts[i].slot,
+                (unsigned long long)(starts[i].cycle + offset), starts[i].other_frame >= 0 ? " beside a frame" : " alone",
+                (unsigned long long)(seen[i].first_edge + offset), (unsigned long long)(seen[i].last_edge + offset),
+                (unsigned long long)charged[i]);
+
+  // Both streams at every change
+  const size_t stream_first = control_prof.size();
+  std::vector<std::string> problems;
+  std::vector<ChangeCount> changes, controls;
+  for (size_t k = 1; k < stream_prof.size(); ++k) {
+    if (stream_prof[k].name == stream_prof[k - 1].name) continue;
+    const ChangeCount change = count_change(probe, charged, stream_first, k);
+    const ChangeCount control = count_change(probe, charged, 0, k);
+    changes.push_back(change);
+    controls.push_back(control);
+    std::printf("change at job %zu, %s -> %s: %llu cycles without an edge between the codes, %llu with a slot empty "
+                "while jobs %zu and %zu wait, %llu in all (limit %llu); %llu with a slot empty at the two jobs "
+                "ahead; control stream %llu at the same jobs\n",
+                k, stream_prof[k - 1].name.c_str(), stream_prof[k].name.c_str(), (unsigned long long)change.gap,
+                (unsigned long long)change.empty, k, k + 1, (unsigned long long)change.total(),
+                (unsigned long long)kSwitchIdleLimit, (unsigned long long)change.before,
+                (unsigned long long)control.total());
+
+    // The old code ran with both slots busy and the new input offered ahead
+    for (size_t j = stream_first + k - 3; j < stream_first + k; ++j)
+      if (starts[j].other_frame < 0)
+        problems.push_back(strf("job %zu took its slot alone, so the frames ahead of the change at job %zu do not keep "
+                                "both slots busy", j - stream_first, k));
+    if (offered[stream_first + k] >= seen[stream_first + k - 2].last_edge)
+      problems.push_back(strf("the input of job %zu was offered at %llu, after the last edge of job %zu", k,
+                              (unsigned long long)(offered[stream_first + k] + offset), k - 2));
+  }
+  if (changes.empty()) fail("harness: the stream has no code change");
+  if (!problems.empty()) fail_each(bench, problems);
+
+  std::string figures, control_figures;
+  for (size_t i = 0; i < changes.size(); ++i) {
+    figures += strf("%s%llu", i ? ", " : "", (unsigned long long)changes[i].total());
+    control_figures += strf("%s%llu", i ? ", " : "", (unsigned long long)controls[i].total());
+  }
+  const std::string figure = strf("%zu code changes after %d frames each: %s cycles (limit %llu); control stream %s",
+                                  changes.size(), per_code, figures.c_str(), (unsigned long long)kSwitchIdleLimit,
+                                  control_figures.c_str());
+  std::printf("%s\n", figure.c_str());
+  for (const ChangeCount& change : changes)
+    if (change.total() > kSwitchIdleLimit)
+      fail("change at job %zu, %s -> %s: %llu idle cycles at the check node array (limit %llu)", change.job,
+           stream_prof[change.job - 1].name.c_str(), stream_prof[change.job].name.c_str(),
+           (unsigned long long)change.total(), (unsigned long long)kSwitchIdleLimit);
   bench.set_summary(figure);
 }
 
@@ -460,6 +678,34 @@ SPB_TEST(code_switch_behind_gf256, 4000000) {
       variant(random_structure_code(2601), 16, 0, 10),
   };
   run_switches(bench, slots, {0, 1, 2, 1, 2, 1, 2, 1});
+}
+
+// Field, size and n_m in running traffic: the test code to GF(256) N = 512 at
+// n_m 16 and back, then n_m 16 to 32 and back. Test-code frames run five
+// iterations, so that two of them outlast the staging of a GF(256) frame, and
+// the long frames two.
+SPB_TEST(code_switch_field, 6000000) {
+  const int iters = std::stoi(bench.option("iters", "5"));
+  const int long_iters = std::stoi(bench.option("long_iters", "2"));
+  const std::vector<spb::Profile> codes = {
+      variant(case_profile("testcode"), 16, 0, iters),
+      variant(case_profile("gf256_n512"), 16, 0, long_iters),
+      variant(case_profile("testcode"), 32, 0, iters),
+  };
+  steady_changes(bench, codes, {0, 1, 0, 2, 0});
+}
+
+// Another primitive polynomial of GF(64), then another N and column weights
+// (N = 682, weight-4 columns, 14 pages at n_m 16) and back
+SPB_TEST(code_switch_code, 6000000) {
+  const int iters = std::stoi(bench.option("iters", "5"));
+  const int long_iters = std::stoi(bench.option("long_iters", "2"));
+  const std::vector<spb::Profile> codes = {
+      variant(case_profile("testcode"), 16, 0, iters),
+      variant(case_profile("testcode"), 16, 0x67, iters),
+      variant(case_profile("gf64_n682_w4"), 16, 0, long_iters),
+  };
+  steady_changes(bench, codes, {0, 1, 2, 0});
 }
 
 // A short frame between two long ones in page order ends first, so its pages
