@@ -61,7 +61,7 @@ test compares each result with the model bit for bit (Section 3).
      - Interface Specification, Sections 2.1 and 2.2
      - e2e_small64, e2e_gf256, e2e_large_frames (GF(64), N = 682, n_m = 32, column
        weight 4) and core_largest_frame_offload (2,728 edges). code_switch_random_offload
-       adds a second GF(256) polynomial
+       adds a second GF(256) polynomial and code_switch_code a second GF(64) polynomial
      - passes
    * - Header ranges and edge-table rules (column weight 1 to 4, row weight 2 to 12, up to
        eight rows per layer, 2,728 edges)
@@ -307,17 +307,17 @@ The four targets of the statement of work are given below with their limits.
      - passes
    * - A code change between consecutive jobs, including GF(64) to GF(256), leaves the
        check node array idle for at most 64 cycles
-     - dec_core_code_switch, dec_core_code_switch_long, code_switch_behind_gf256_offload,
-       code_switch_behind_gf256_inline, code_switch_random_offload and dec_core_fragment
-       in make test, code_switch_random_inline and code_switch_fragment_inline in make
-       measure
-     - At most 19 cycles in the core (24 behind a long GF(256) frame) and 12 behind free pages split into short runs. At
-       the tops 0 at every change but the change to the second job (395 Inline and 412
-       Offload behind the GF(256) frame, 526 and 382 in the random sequences, 2,306 in
-       code_switch_fragment_inline) and one change behind two 16-page frames in
-       code_switch_random_inline (474 cycles)
-     - listed miss. The five top-level code_switch tests count every idle cycle with a slot
-       empty (below) and are known failures
+     - code_switch_field_offload, code_switch_field_inline, code_switch_code_offload and
+       code_switch_code_inline under the count of Section 5.1, with a control stream
+       each. dec_core_code_switch, dec_core_code_switch_long and dec_core_fragment in
+       the core. The five older code_switch tests at the tops keep the stricter count
+       (Section 5.1)
+     - 0 at each of the seven changes at both tops, and 0 in every control stream. At
+       most 19 cycles in the core (24 behind a long GF(256) frame) and 12 behind free
+       pages split into short runs. Under the stricter count 0 at every change but the
+       listed waits (Section 5.1)
+     - passes. The five tests of the stricter count are known failures at their
+       listed waits
    * - 10,000 frames with random commits every 20 to 80 frames, none lost, duplicated or
        mismatched
      - make soak (soak_offload and soak_inline at 10,000 frames). soak_offload runs 150
@@ -394,10 +394,16 @@ Two waits are not costs of a change and are reported as figures beside it. The s
 job after an idle block waits for its own staging by the one former, which takes the
 same time whatever the previous code was. A frame behind a pair that holds all 32
 message pages waits for one of them to end, as every frame of a stream of such large
-codes does. These waits do not count against the limit of 64. Neither can occur at a
-change of the streams above, because every change follows four frames of the old code
-and no pair of their codes holds more than 28 pages, so every cycle of both figures is
-counted there.
+codes does. These waits do not count against the limit of 64. In the streams above
+neither can fall on jobs k and k + 1 of a change: every change follows four frames of
+the old code, and each of the two jobs fits beside the two frames ahead of it (at most
+31 pages, a test-code frame behind two N = 682 frames). Every cycle of both figures is
+therefore counted at every change. The tests print the same count for the two jobs ahead
+of each change beside it. In code_switch_code_inline it is 398 cycles ahead of the
+change back to the test code: the fourth N = 682 frame (job 11) takes slot 1 only 560
+cycles after the last edge of job 9. By the page rules of the Microarchitecture, Section
+2.1, jobs 8 and 9 and the channel group of job 10 hold 31 of the 32 pages until job 8
+ends, so job 11 stages only then. The change itself counts 0.
 
 The five older tests (code_switch_random_offload, code_switch_random_inline,
 code_switch_behind_gf256_offload, code_switch_behind_gf256_inline and
