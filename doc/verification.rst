@@ -376,19 +376,19 @@ beside every change.
      - Codes in stream order, four frames each
      - Changes
    * - code_switch_field_offload, code_switch_field_inline
-     - Test code (5 iterations), GF(256) N = 512 at n_m = 16 (2 iterations), test code,
-       test code at n_m = 32 (5 iterations), test code
+     - Test code (3 iterations), GF(256) N = 512 at n_m = 16 (2 iterations), test code,
+       test code at n_m = 32 (3 iterations), test code
      - 4
    * - code_switch_code_offload, code_switch_code_inline
-     - Test code (5 iterations), test code over the GF(64) polynomial 0x67, GF(64)
+     - Test code (3 iterations), test code over the GF(64) polynomial 0x67, GF(64)
        N = 682 with weight-4 columns at n_m = 16 (14 pages, 2 iterations), test code
      - 3
 
-The test-code frames run five iterations, half the test code's limit, and the long frames
-two, to keep the tests short. The frames ahead of a change must outlast the staging of
-the new frame. With test-code frames of two iterations the change to GF(256) counts 500
-cycles at the Inline top (code_switch_field_inline with --iters 2), all of them while
-job 5 waits for its staging with slot 1 empty. At three iterations it counts 0.
+The test-code frames run three iterations and the long frames two, to keep the tests
+short. The frames ahead of a change must outlast the staging of the new frame. With
+test-code frames of two iterations the change to GF(256) counts 500 cycles at the Inline
+top (code_switch_field_inline with --iters 2), all of them while job 5 waits for its
+staging with slot 1 empty. At three and at five iterations it counts 0.
 
 Two waits are not costs of a change and are reported as figures beside it. The second
 job after an idle block waits for its own staging by the one former, which takes the
@@ -399,11 +399,12 @@ neither can fall on jobs k and k + 1 of a change: every change follows four fram
 the old code, and each of the two jobs fits beside the two frames ahead of it (at most
 31 pages, a test-code frame behind two N = 682 frames). Every cycle of both figures is
 therefore counted at every change. The tests print the same count for the two jobs ahead
-of each change beside it. In code_switch_code_inline it is 398 cycles ahead of the
-change back to the test code: the fourth N = 682 frame (job 11) takes slot 1 only 560
-cycles after the last edge of job 9. By the page rules of the Microarchitecture, Section
-2.1, jobs 8 and 9 and the channel group of job 10 hold 31 of the 32 pages until job 8
-ends, so job 11 stages only then. The change itself counts 0.
+of each change beside it. In code_switch_code it is 362 cycles at the Inline top and 116
+at the Offload top ahead of the change back to the test code: the fourth N = 682 frame
+(job 11) takes slot 1 only 524 and 277 cycles after the last edge of job 9. By the page
+rules of the Microarchitecture, Section 2.1, jobs 8 and 9 and the channel group of job
+10 hold 31 of the 32 pages until job 8 ends, so job 11 stages only then. The change
+itself counts 0.
 
 The five older tests (code_switch_random_offload, code_switch_random_inline,
 code_switch_behind_gf256_offload, code_switch_behind_gf256_inline and

@@ -327,7 +327,8 @@ SwitchFigures code_changes(const CnArrayProbe& probe, const std::vector<spb::Pro
 // Every failure gets its own FAIL line, so that a listed failure is known only
 // when each of them is the listed one. The last ends the test.
 [[noreturn]] void fail_each(const Bench& bench, const std::vector<std::string>& failures) {
-  for (size_t i = 0; i + 1 < failures.size(); ++i) std::printf("FAIL %s: %s\n", bench.test().c_str(), failures[i].c_str());
+  for (size_t i = 0; i + 1 < failures.size(); ++i)
+    std::printf("FAIL %s: %s\n", bench.test().c_str(), failures[i].c_str());
   std::fflush(stdout);
   fail("%s", failures.back().c_str());
 }
@@ -471,11 +472,6 @@ void run_switches(Bench& bench, const std::vector<spb::Profile>& slots, const st
 // k and k + 1, the two frames that take the slots across the change. A cycle
 // is charged to the oldest job whose input has been offered and whose first
 // edge is still to come, when a decoding slot is held by no frame.
-struct StreamJobs {
-  size_t first = 0;
-  std::vector<spb::Profile> prof;
-};
-
 struct ChangeCount {
   size_t job = 0;        // within the stream
   uint64_t gap = 0;      // no edge from the last old-code edge to the first new-code edge
@@ -547,7 +543,8 @@ void steady_changes(Bench& bench, const std::vector<spb::Profile>& codes, const 
   if (seen.size() != total) fail("the check node array monitor saw %zu jobs start, %zu were sent", seen.size(), total);
   if (starts.size() != total)
     fail("the slot monitor saw %zu frames take a decoding slot, %zu jobs were sent", starts.size(), total);
-  if (env.input_offered.size() != total) fail("the input of %zu jobs was offered, %zu were sent", env.input_offered.size(), total);
+  if (env.input_offered.size() != total)
+    fail("the input of %zu jobs was offered, %zu were sent", env.input_offered.size(), total);
 
   auto profile_of = [&](size_t i) -> const spb::Profile& {
     return i < control_prof.size() ? control_prof[i] : stream_prof[i - control_prof.size()];
@@ -570,7 +567,8 @@ void steady_changes(Bench& bench, const std::vector<spb::Profile>& codes, const 
                 "slot empty while it waited\n",
                 i < control_prof.size() ? "control" : "stream", i < control_prof.size() ? i : i - control_prof.size(),
                 profile_of(i).name.c_str(), (unsigned long long)env.input_offered[i], starts[i].slot,
-                (unsigned long long)(starts[i].cycle + offset), starts[i].other_frame >= 0 ? " beside a frame" : " alone",
+                (unsigned long long)(starts[i].cycle + offset),
+                starts[i].other_frame >= 0 ? " beside a frame" : " alone",
                 (unsigned long long)(seen[i].first_edge + offset), (unsigned long long)(seen[i].last_edge + offset),
                 (unsigned long long)charged[i]);
 
@@ -681,11 +679,11 @@ SPB_TEST(code_switch_behind_gf256, 4000000) {
 }
 
 // Field, size and n_m in running traffic: the test code to GF(256) N = 512 at
-// n_m 16 and back, then n_m 16 to 32 and back. Test-code frames run five
-// iterations, so that two of them outlast the staging of a GF(256) frame, and
-// the long frames two.
+// n_m 16 and back, then n_m 16 to 32 and back. Test-code frames run three
+// iterations and the long frames two. At two iterations the test-code frames
+// end before a GF(256) frame is staged (500 cycles at the Inline top).
 SPB_TEST(code_switch_field, 6000000) {
-  const int iters = std::stoi(bench.option("iters", "5"));
+  const int iters = std::stoi(bench.option("iters", "3"));
   const int long_iters = std::stoi(bench.option("long_iters", "2"));
   const std::vector<spb::Profile> codes = {
       variant(case_profile("testcode"), 16, 0, iters),
@@ -698,7 +696,7 @@ SPB_TEST(code_switch_field, 6000000) {
 // Another primitive polynomial of GF(64), then another N and column weights
 // (N = 682, weight-4 columns, 14 pages at n_m 16) and back
 SPB_TEST(code_switch_code, 6000000) {
-  const int iters = std::stoi(bench.option("iters", "5"));
+  const int iters = std::stoi(bench.option("iters", "3"));
   const int long_iters = std::stoi(bench.option("long_iters", "2"));
   const std::vector<spb::Profile> codes = {
       variant(case_profile("testcode"), 16, 0, iters),
