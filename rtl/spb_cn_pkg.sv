@@ -79,6 +79,8 @@ package spb_cn_pkg;
     spb_fb_msg_id_t         id;
   } spb_fb_key_t;
 
+  localparam int FB_KEY_W = $bits(spb_fb_key_t);
+
   // One step of a row schedule: the message it produces and its engine
   typedef struct packed {
     logic                   valid;

@@ -10,8 +10,9 @@
 (* keep_hierarchy *)
 module spb_ecn
   import spb_pkg::*;
+  import spb_cn_pkg::*;
 #(
-  parameter int TAG_BITS = 8
+  parameter int TAG_BITS = FB_KEY_W
 ) (
   input logic clk,
   input logic rst_n,

@@ -6,7 +6,7 @@ module spb_ecn_sorter
   import spb_pkg::*;
   import spb_cn_pkg::*;
 #(
-  parameter int TAG_BITS = 8
+  parameter int TAG_BITS = FB_KEY_W
 ) (
   input logic clk,
   input logic rst_n,

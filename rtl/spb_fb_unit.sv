@@ -29,7 +29,6 @@ module spb_fb_unit
 
   // The unit has no parameters, so that a simulation build can compile it once
   // for all lanes.
-  localparam int KEY_W = $bits(spb_fb_key_t);
 
   localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
   localparam logic [DEG_W-1:0] DEG_TWO = DEG_W'(2);
@@ -151,7 +150,7 @@ module spb_fb_unit
     assign engine_in_valid[e] = op_valid_q && (op_engine_q == ENGINE);
 
     spb_ecn #(
-      .TAG_BITS(KEY_W)
+      .TAG_BITS(FB_KEY_W)
     ) u_ecn (
       .clk           (clk),
       .rst_n         (rst_n),

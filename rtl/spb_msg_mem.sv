@@ -11,7 +11,7 @@ module spb_msg_mem
   parameter int SLOT_WR   = NUM_WR - 1,
   parameter int RD_CREDIT = 8,
   parameter int IN_DEPTH  = 2,
-  parameter int WR_USER_W = 4
+  parameter int WR_USER_W = spb_core_pkg::WR_USER_W
 ) (
   input logic clk,
   input logic rst_n,

@@ -276,6 +276,15 @@ package spb_pkg;
 
   localparam int EDGE_TAG_W = $bits(spb_edge_tag_t);
 
+  // Tag of one variable node engine step: the edge tag and whether the step
+  // is the last of its edge
+  typedef struct packed {
+    logic          final_step;
+    spb_edge_tag_t edge_tag;
+  } spb_vn_step_tag_t;
+
+  localparam int VN_STEP_TAG_W = $bits(spb_vn_step_tag_t);
+
   // ---------------------------------------------------------------------------
   // Jobs and completions
   // ---------------------------------------------------------------------------

@@ -5,7 +5,7 @@
 module spb_vn_engine
   import spb_pkg::*;
 #(
-  parameter int TAG_BITS = EDGE_TAG_W
+  parameter int TAG_BITS = VN_STEP_TAG_W
 ) (
   input logic clk,
   input logic rst_n,

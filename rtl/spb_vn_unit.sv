@@ -27,14 +27,6 @@ module spb_vn_unit
 
   localparam logic [SOURCE_W-1:0] SOURCE_BYPASS = SOURCE_W'(ENGINES);
 
-  // Engine tag: the edge tag and whether the step is the last of its edge
-  typedef struct packed {
-    logic          final_step;
-    spb_edge_tag_t edge_tag;
-  } step_tag_t;
-
-  localparam int STEP_TAG_W = $bits(step_tag_t);
-
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
@@ -69,18 +61,18 @@ module spb_vn_unit
   // ---------------------------------------------------------------------------
   // Engines and their chains
   // ---------------------------------------------------------------------------
-  logic            [ENGINES-1:0] engine_in_valid;
-  spb_msg_t        [ENGINES-1:0] engine_in_a;
-  spb_msg_t        [ENGINES-1:0] engine_in_b;
-  spb_engine_cfg_t [ENGINES-1:0] engine_in_cfg;
-  step_tag_t       [ENGINES-1:0] engine_in_tag;
-  logic            [ENGINES-1:0] engine_out_valid;
-  logic            [ENGINES-1:0] engine_out_ready;
-  spb_msg_t        [ENGINES-1:0] engine_out_msg;
-  step_tag_t       [ENGINES-1:0] engine_out_tag;
-  logic            [ENGINES-1:0] engine_out_final;
-  spb_edge_tag_t   [ENGINES-1:0] engine_out_edge_tag;
-  logic            [ENGINES-1:0] merge_take;
+  logic             [ENGINES-1:0] engine_in_valid;
+  spb_msg_t         [ENGINES-1:0] engine_in_a;
+  spb_msg_t         [ENGINES-1:0] engine_in_b;
+  spb_engine_cfg_t  [ENGINES-1:0] engine_in_cfg;
+  spb_vn_step_tag_t [ENGINES-1:0] engine_in_tag;
+  logic             [ENGINES-1:0] engine_out_valid;
+  logic             [ENGINES-1:0] engine_out_ready;
+  spb_msg_t         [ENGINES-1:0] engine_out_msg;
+  spb_vn_step_tag_t [ENGINES-1:0] engine_out_tag;
+  logic             [ENGINES-1:0] engine_out_final;
+  spb_edge_tag_t    [ENGINES-1:0] engine_out_edge_tag;
+  logic             [ENGINES-1:0] merge_take;
 
   for (genvar s = 0; s < ENGINES; s++) begin : g_engine
     assign engine_out_final[s]    = engine_out_tag[s].final_step;
@@ -111,7 +103,7 @@ module spb_vn_unit
     );
 
     spb_vn_engine #(
-      .TAG_BITS(STEP_TAG_W)
+      .TAG_BITS(VN_STEP_TAG_W)
     ) u_engine (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -1,4 +1,5 @@
 rtl/spb_pkg.sv
+rtl/spb_core_pkg.sv
 rtl/spb_ram.sv
 rtl/spb_core_fifo.sv
 rtl/spb_msg_mem.sv
