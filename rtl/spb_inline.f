@@ -31,6 +31,7 @@ rtl/spb_former_front.sv
 rtl/spb_former_gearbox.sv
 rtl/spb_former_half_sort.sv
 rtl/spb_former_lane.sv
+rtl/spb_former_collect.sv
 rtl/spb_sym_former.sv
 rtl/spb_vn_engine.sv
 rtl/spb_vn_chain.sv

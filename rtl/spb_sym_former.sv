@@ -52,88 +52,75 @@ module spb_sym_former
   output logic               done_bad_poly
 );
 
-  localparam int LANE_W = $clog2(FORMER_LANES);
-  localparam int OUT_DEPTH = 2;
+  // ---------------------------------------------------------------------------
+  // Frame control, message queue and done reports
+  // ---------------------------------------------------------------------------
+  logic                               frame_fire;
+  logic                               front_frame_ready;
+  logic                               tables_build_ready;
+  logic                               input_busy;
+  logic                               input_abort;
+  logic                               tables_valid;
+  logic                               tables_gf256;
+  logic                               tables_primitive;
+  logic                               lookup_valid;
+  logic                               lookup_ready;
+  logic            [SYM_W-1:0]        inv_next_q;
+  logic                               sym_valid;
+  logic                               sym_ready;
+  spb_former_sym_t                    sym;
+  logic            [FORMER_LANES-1:0] lane_load_ready;
+  logic            [FORMER_LANES-1:0] lane_load_valid;
+  logic            [FORMER_LANES-1:0] lane_msg_valid;
+  logic            [FORMER_LANES-1:0] lane_msg_grant;
+  spb_former_out_t [FORMER_LANES-1:0] lane_msg_data;
 
-  localparam logic [SYM_W-1:0] SYM_LAST_GF64 = SYM_W'((1 << GF64_DEGREE) - 1);
-  localparam logic [SYM_W-1:0] SYM_LAST_GF256 = SYM_W'((1 << GF256_DEGREE) - 1);
-  localparam int DONE_W = $clog2(NUM_FRAMES + 1);
-  localparam int DONE_AW = $clog2(NUM_FRAMES);
+  spb_former_collect u_collect (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .frame_valid       (frame_valid),
+    .frame_ready       (frame_ready),
+    .frame_fire        (frame_fire),
+    .frame_id          (frame_id),
+    .frame_n           (frame_n),
+    .front_frame_ready (front_frame_ready),
+    .tables_build_ready(tables_build_ready),
+    .input_busy        (input_busy),
+    .input_abort       (input_abort),
+    .tables_valid      (tables_valid),
+    .tables_gf256      (tables_gf256),
+    .tables_primitive  (tables_primitive),
+    .lookup_valid      (lookup_valid),
+    .lookup_ready      (lookup_ready),
+    .inv_next_q        (inv_next_q),
+    .inv_valid         (inv_valid),
+    .inv_ready         (inv_ready),
+    .inv_sym           (inv_sym),
+    .inv_frame         (inv_frame),
+    .inv_last          (inv_last),
+    .sym_valid         (sym_valid),
+    .sym_ready         (sym_ready),
+    .lane_load_ready   (lane_load_ready),
+    .lane_load_valid   (lane_load_valid),
+    .lane_msg_valid    (lane_msg_valid),
+    .lane_msg_grant    (lane_msg_grant),
+    .lane_msg_data     (lane_msg_data),
+    .msg_valid         (msg_valid),
+    .msg_ready         (msg_ready),
+    .msg_frame         (msg_frame),
+    .msg_col           (msg_col),
+    .msg_data          (msg_data),
+    .msg_best          (msg_best),
+    .done_valid        (done_valid),
+    .done_ready        (done_ready),
+    .done_frame        (done_frame),
+    .done_abort        (done_abort),
+    .done_bad_poly     (done_bad_poly)
+  );
 
   // ---------------------------------------------------------------------------
-  // Frame start
+  // GF tables
   // ---------------------------------------------------------------------------
-  logic               front_frame_ready;
-  logic               tables_build_ready;
-  logic               frame_fire;
-  logic               active_q;
-  logic [FRAME_W-1:0] active_frame_q;
-  logic [COL_W-1:0]   active_n_q;
-  logic               input_busy;
-  logic               input_abort;
-  logic               active_end;
-  logic [DONE_W-1:0]  done_count_q;
-  logic               inv_done_q;
-
-  assign frame_ready = !active_q && front_frame_ready && tables_build_ready
-                    && done_count_q < DONE_W'(unsigned'(NUM_FRAMES));
-  assign frame_fire  = frame_valid && frame_ready;
-  assign active_end  = active_q && !input_busy && inv_done_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q       <= 1'b0;
-      active_frame_q <= '0;
-      active_n_q     <= '0;
-    end else if (frame_fire) begin
-      active_q       <= 1'b1;
-      active_frame_q <= frame_id;
-      active_n_q     <= frame_n;
-    end else if (active_end) begin
-      active_q <= 1'b0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // GF tables and inverse pairs
-  // ---------------------------------------------------------------------------
-  // After the build the pairs are looked up in order, a = 1 to q - 1.
-  logic             tables_valid;
-  logic             tables_gf256;
-  logic             tables_primitive;
-  logic             lookup_valid;
-  logic             lookup_ready;
-  logic             inv_pending_q;
-  logic [SYM_W-1:0] inv_next_q;
-  logic [SYM_W-1:0] inv_top;
-
-  assign inv_top      = tables_gf256 ? SYM_LAST_GF256 : SYM_LAST_GF64;
-  assign lookup_valid = inv_pending_q && tables_valid;
-  assign inv_frame    = active_frame_q;
-  assign inv_last     = inv_sym == inv_top;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inv_pending_q <= 1'b0;
-      inv_next_q    <= '0;
-      inv_done_q    <= 1'b0;
-    end else if (frame_fire) begin
-      inv_pending_q <= 1'b1;
-      inv_next_q    <= SYM_W'(1'b1);
-      inv_done_q    <= 1'b0;
-    end else begin
-      if (lookup_valid && lookup_ready) begin
-        inv_next_q <= inv_next_q + SYM_W'(1'b1);
-        if (inv_next_q == inv_top) begin
-          inv_pending_q <= 1'b0;
-        end
-      end
-      if (inv_valid && inv_ready && inv_last) begin
-        inv_done_q <= 1'b1;
-      end
-    end
-  end
-
   spb_gf_tables u_tables (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -156,10 +143,6 @@ module spb_sym_former
   // ---------------------------------------------------------------------------
   // Front end
   // ---------------------------------------------------------------------------
-  logic            sym_valid;
-  logic            sym_ready;
-  spb_former_sym_t sym;
-
   spb_former_front u_front (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -185,25 +168,6 @@ module spb_sym_former
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  logic            [FORMER_LANES-1:0] lane_load_ready;
-  logic            [FORMER_LANES-1:0] lane_load_valid;
-  logic            [FORMER_LANES-1:0] lane_msg_valid;
-  logic            [FORMER_LANES-1:0] lane_msg_grant;
-  spb_former_out_t [FORMER_LANES-1:0] lane_msg_data;
-
-  // Lowest free lane
-  always_comb begin
-    lane_load_valid = '0;
-    for (int l = FORMER_LANES - 1; l >= 0; l--) begin
-      if (lane_load_ready[l]) begin
-        lane_load_valid    = '0;
-        lane_load_valid[l] = sym_valid;
-      end
-    end
-  end
-
-  assign sym_ready = |lane_load_ready;
-
   for (genvar l = 0; l < FORMER_LANES; l++) begin : g_lane
     spb_former_lane u_lane (
       .clk       (clk),
@@ -215,140 +179,6 @@ module spb_sym_former
       .msg_grant (lane_msg_grant[l]),
       .msg_data  (lane_msg_data[l])
     );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Message arbiter and output queue
-  // ---------------------------------------------------------------------------
-  logic                                  out_room;
-  logic [LANE_W-1:0]                     rr_q;
-  logic [LANE_W-1:0]                     grant_lane;
-  logic                                  grant_any;
-  spb_former_out_t [OUT_DEPTH-1:0]       out_q;
-  logic                                  out_write_q;
-  logic                                  out_read_q;
-  logic [1:0]                            out_count_q;
-  logic                                  msg_fire;
-
-  assign out_room = out_count_q < 2'(unsigned'(OUT_DEPTH));
-
-  // Round robin from the lane after the last grant
-  always_comb begin
-    grant_lane = '0;
-    grant_any  = 1'b0;
-    for (int step = FORMER_LANES - 1; step >= 0; step--) begin
-      logic [LANE_W-1:0] lane;
-      lane = rr_q + LANE_W'(unsigned'(step));
-      if (lane_msg_valid[lane]) begin
-        grant_lane = lane;
-        grant_any  = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    lane_msg_grant = '0;
-    lane_msg_grant[grant_lane] = grant_any && out_room;
-  end
-
-  assign msg_fire  = msg_valid && msg_ready;
-  assign msg_valid = out_count_q != '0;
-  assign msg_frame = out_q[out_read_q].frame;
-  assign msg_col   = out_q[out_read_q].col;
-  assign msg_data  = out_q[out_read_q].msg;
-  assign msg_best  = out_q[out_read_q].best;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_q        <= '0;
-      out_write_q <= 1'b0;
-      out_read_q  <= 1'b0;
-      out_count_q <= '0;
-    end else begin
-      if (grant_any && out_room) begin
-        rr_q        <= grant_lane + LANE_W'(1'b1);
-        out_write_q <= !out_write_q;
-      end
-      if (msg_fire) begin
-        out_read_q <= !out_read_q;
-      end
-      out_count_q <= out_count_q + 2'(grant_any && out_room) - 2'(msg_fire);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (grant_any && out_room) begin
-      out_q[out_write_q] <= lane_msg_data[grant_lane];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Done reports
-  // ---------------------------------------------------------------------------
-  // Frames whose input and tables are finished wait here in order until all
-  // their messages are accepted. Message counts are kept per frame id.
-  typedef struct packed {
-    logic [FRAME_W-1:0] frame;
-    logic [COL_W-1:0]   n;
-    logic               aborted;
-    logic               bad_poly;
-  } done_entry_t;
-
-  done_entry_t [NUM_FRAMES-1:0]            done_q;
-  logic        [DONE_AW-1:0]               done_write_q;
-  logic        [DONE_AW-1:0]               done_read_q;
-  logic        [NUM_FRAMES-1:0][COL_W-1:0] sent_q;
-  done_entry_t                             done_head;
-  logic                                    done_head_ready;
-  logic                                    done_pop;
-
-  assign done_head       = done_q[done_read_q];
-  assign done_head_ready = done_count_q != '0 && sent_q[done_head.frame] == done_head.n;
-  assign done_pop        = done_head_ready && !done_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_write_q <= '0;
-      done_read_q  <= '0;
-      done_count_q <= '0;
-      sent_q       <= '0;
-      done_valid   <= 1'b0;
-    end else begin
-      if (active_end) begin
-        done_write_q <= done_write_q + DONE_AW'(1'b1);
-      end
-      if (done_pop) begin
-        done_read_q <= done_read_q + DONE_AW'(1'b1);
-      end
-      done_count_q <= done_count_q + DONE_W'(active_end) - DONE_W'(done_pop);
-
-      if (frame_fire) begin
-        sent_q[frame_id] <= '0;
-      end
-      if (msg_fire) begin
-        sent_q[msg_frame] <= sent_q[msg_frame] + COL_W'(1'b1);
-      end
-
-      if (done_pop) begin
-        done_valid <= 1'b1;
-      end else if (done_ready) begin
-        done_valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (active_end) begin
-      done_q[done_write_q].frame    <= active_frame_q;
-      done_q[done_write_q].n        <= active_n_q;
-      done_q[done_write_q].aborted  <= input_abort;
-      done_q[done_write_q].bad_poly <= !tables_primitive;
-    end
-    if (done_pop) begin
-      done_frame    <= done_head.frame;
-      done_abort    <= done_head.aborted;
-      done_bad_poly <= done_head.bad_poly;
-    end
   end
 
 endmodule

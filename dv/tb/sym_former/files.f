@@ -6,6 +6,7 @@ rtl/spb_former_gearbox.sv
 rtl/spb_former_half_sort.sv
 rtl/spb_former_front.sv
 rtl/spb_former_lane.sv
+rtl/spb_former_collect.sv
 rtl/spb_sym_former.sv
 dv/checkers/spb_check_pkg.sv
 dv/checkers/spb_gf_tables_checker.sv
