@@ -318,8 +318,9 @@ module spb_dec_core
   spb_msg_t        [NUM_LANES-1:0] cn_out_msg;
   spb_edge_tag_t   [NUM_LANES-1:0] cn_out_tag;
 
-  // Engine settings of every frame
-  spb_engine_cfg_t [NUM_FRAMES-1:0] engine_cfg;
+  // Settings of every frame
+  spb_engine_cfg_t [NUM_FRAMES-1:0]             engine_cfg;
+  logic            [NUM_FRAMES-1:0][POLY_W-1:0] frame_poly;
 
   always_comb begin
     for (int f = 0; f < NUM_FRAMES; f++) begin
@@ -327,18 +328,78 @@ module spb_dec_core
       engine_cfg[f].nm     = frame_info[f].cfg.nm;
       engine_cfg[f].budget = frame_info[f].cfg.budget;
       engine_cfg[f].offset = frame_info[f].cfg.offset;
+      frame_poly[f]        = frame_info[f].cfg.poly;
     end
   end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-    // VN unit
-    logic          u_valid;
-    logic          u_ready;
-    spb_msg_t      u_msg;
-    spb_edge_tag_t u_tag;
-    logic [1:0]    u_fork_valid;
-    logic [1:0]    u_fork_ready;
+    logic                         u_valid;
+    logic                         u_ready;
+    spb_msg_t                     u_msg;
+    spb_edge_tag_t                u_tag;
+    logic            [1:0]        u_fork_valid;
+    logic            [1:0]        u_fork_ready;
+    logic                         u_gf256;
+    logic            [POLY_W-1:0] u_poly;
+    logic                         v_gf256;
+    logic            [POLY_W-1:0] v_poly;
+    logic                         v_valid;
+    logic                         v_ready;
+    spb_msg_t                     v_msg;
+    spb_edge_tag_t                v_tag;
+    logic                         dq_valid;
+    logic                         dq_pop;
+    spb_msg_t                     dq_msg;
+    logic                         d_in_valid;
+    logic                         d_in_ready;
+    spb_engine_cfg_t              d_in_cfg;
+    logic                         d_valid;
+    logic                         d_ready;
+    logic            [SYM_W-1:0]  d_sym;
+    spb_edge_tag_t                d_tag;
+    logic            [1:0]        d_fork_valid;
+    logic            [1:0]        d_fork_ready;
+    logic                         d_gf256;
+    logic            [POLY_W-1:0] d_poly;
 
+    // Forks and frame settings
+    spb_lane_links u_links (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .frame_cfg   (engine_cfg),
+      .frame_poly  (frame_poly),
+      .u_valid     (u_valid),
+      .u_ready     (u_ready),
+      .u_frame     (u_tag.frame),
+      .u_fork_valid(u_fork_valid),
+      .u_fork_ready(u_fork_ready),
+      .u_gf256     (u_gf256),
+      .u_poly      (u_poly),
+      .cn_in_frame (cn_in_tag[l].frame),
+      .cn_in_cfg   (cn_in_cfg[l]),
+      .cn_out_frame(cn_out_tag[l].frame),
+      .v_gf256     (v_gf256),
+      .v_poly      (v_poly),
+      .v_valid     (v_valid),
+      .v_ready     (v_ready),
+      .v_frame     (v_tag.frame),
+      .c2v_valid   (c2v_valid[l]),
+      .c2v_ready   (c2v_ready[l]),
+      .dq_valid    (dq_valid),
+      .dq_pop      (dq_pop),
+      .d_in_valid  (d_in_valid),
+      .d_in_ready  (d_in_ready),
+      .d_in_cfg    (d_in_cfg),
+      .d_valid     (d_valid),
+      .d_ready     (d_ready),
+      .d_frame     (d_tag.frame),
+      .d_fork_valid(d_fork_valid),
+      .d_fork_ready(d_fork_ready),
+      .d_gf256     (d_gf256),
+      .d_poly      (d_poly)
+    );
+
+    // VN unit
     spb_vn_unit u_vn (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -355,23 +416,7 @@ module spb_dec_core
       .out_tag   (u_tag)
     );
 
-    // U goes to the multiply and waits in the decision queue
-    spb_core_fork #(
-      .N(2)
-    ) u_u_fork (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (u_valid),
-      .in_ready (u_ready),
-      .out_valid(u_fork_valid),
-      .out_ready(u_fork_ready)
-    );
-
     // Decision queue in RAM, U entries and compensation
-    logic     dq_valid;
-    logic     dq_pop;
-    spb_msg_t dq_msg;
-
     spb_decision_queue #(
       .DEPTH(DQ_DEPTH)
     ) u_decision_queue (
@@ -386,12 +431,6 @@ module spb_dec_core
     );
 
     // Multiply before the check node
-    logic              u_gf256;
-    logic [POLY_W-1:0] u_poly;
-
-    assign u_gf256 = frame_info[u_tag.frame].cfg.gf256;
-    assign u_poly  = frame_info[u_tag.frame].cfg.poly;
-
     spb_gf_perm u_mul (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -408,21 +447,7 @@ module spb_dec_core
       .out_tag  (cn_in_tag[l])
     );
 
-    assign cn_in_cfg[l] = engine_cfg[cn_in_tag[l].frame];
-
     // Divide after the check node
-    logic              v_gf256;
-    logic [POLY_W-1:0] v_poly;
-    logic           v_valid;
-    logic           v_ready;
-    spb_msg_t       v_msg;
-    spb_edge_tag_t  v_tag;
-    logic [1:0]     v_fork_valid;
-    logic [1:0]     v_fork_ready;
-
-    assign v_gf256 = frame_info[cn_out_tag[l].frame].cfg.gf256;
-    assign v_poly  = frame_info[cn_out_tag[l].frame].cfg.poly;
-
     spb_gf_perm u_div (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -439,35 +464,8 @@ module spb_dec_core
       .out_tag  (v_tag)
     );
 
-    // C2V goes to the message memory and, with U, to the decision
-    spb_core_fork #(
-      .N(2)
-    ) u_v_fork (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (v_valid),
-      .in_ready (v_ready),
-      .out_valid(v_fork_valid),
-      .out_ready(v_fork_ready)
-    );
-
-    assign c2v_valid[l]    = v_fork_valid[0];
-    assign v_fork_ready[0] = c2v_ready[l];
-    assign c2v_msg[l]      = v_msg;
-    assign c2v_tag[l]      = v_tag;
-
-    logic          d_in_valid;
-    logic          d_in_ready;
-    logic          d_valid;
-    logic          d_ready;
-    logic [SYM_W-1:0] d_sym;
-    spb_edge_tag_t d_tag;
-    logic [1:0]    d_fork_valid;
-    logic [1:0]    d_fork_ready;
-
-    assign d_in_valid      = v_fork_valid[1] && dq_valid;
-    assign v_fork_ready[1] = d_in_ready && dq_valid;
-    assign dq_pop          = d_in_valid && d_in_ready;
+    assign c2v_msg[l] = v_msg;
+    assign c2v_tag[l] = v_tag;
 
     spb_decision u_decision (
       .clk      (clk),
@@ -476,7 +474,7 @@ module spb_dec_core
       .in_ready (d_in_ready),
       .in_u     (dq_msg),
       .in_c2v   (v_msg),
-      .in_cfg   (engine_cfg[v_tag.frame]),
+      .in_cfg   (d_in_cfg),
       .in_tag   (v_tag),
       .out_valid(d_valid),
       .out_ready(d_ready),
@@ -485,27 +483,10 @@ module spb_dec_core
     );
 
     // Decision to the retire side and to the row check
-    spb_core_fork #(
-      .N(2)
-    ) u_d_fork (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (d_valid),
-      .in_ready (d_ready),
-      .out_valid(d_fork_valid),
-      .out_ready(d_fork_ready)
-    );
-
     assign dec_valid[l]    = d_fork_valid[0];
     assign d_fork_ready[0] = dec_ready[l];
     assign dec_sym[l]      = d_sym;
     assign dec_tag[l]      = d_tag;
-
-    logic              d_gf256;
-    logic [POLY_W-1:0] d_poly;
-
-    assign d_gf256 = frame_info[d_tag.frame].cfg.gf256;
-    assign d_poly  = frame_info[d_tag.frame].cfg.poly;
 
     // The row result comes back on its own lane, so its lane field is not needed
     logic [2:0] row_lane;

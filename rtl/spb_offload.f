@@ -30,6 +30,7 @@ rtl/spb_core_fifo.sv
 rtl/spb_core_ram_fifo.sv
 rtl/spb_decision_queue.sv
 rtl/spb_core_fork.sv
+rtl/spb_lane_links.sv
 rtl/spb_gf_mul.sv
 rtl/spb_gf_tables.sv
 rtl/spb_gf_perm.sv
