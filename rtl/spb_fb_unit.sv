@@ -30,11 +30,6 @@ module spb_fb_unit
   // The unit has no parameters, so that a simulation build can compile it once
   // for all lanes.
 
-  localparam logic [DEG_W-1:0] DEG_ONE = DEG_W'(1);
-  localparam logic [DEG_W-1:0] DEG_TWO = DEG_W'(2);
-  localparam logic [FB_INDEX_W-1:0] INDEX_ONE = FB_INDEX_W'(1);
-  localparam logic [NM_W-1:0] NM_NARROW = NM_W'(FB_NM_NARROW);
-
   // ---------------------------------------------------------------------------
   // Row records
   // ---------------------------------------------------------------------------
@@ -59,9 +54,6 @@ module spb_fb_unit
   logic                                           result_take;
   spb_fb_key_t                                    result_key;
   logic                                           retire;
-
-  assign in_ready = in_row_room && in_tag_room && !in_busy;
-  assign in_take  = in_valid && in_ready;
 
   spb_fb_rows u_rows (
     .clk         (clk),
@@ -145,10 +137,6 @@ module spb_fb_unit
   spb_msg_t                     op_b_q;
 
   for (genvar e = 0; e < FB_ENGINES; e++) begin : g_engine
-    localparam logic [FB_ENGINE_W-1:0] ENGINE = FB_ENGINE_W'(e);
-
-    assign engine_in_valid[e] = op_valid_q && (op_engine_q == ENGINE);
-
     spb_ecn #(
       .TAG_BITS(FB_KEY_W)
     ) u_ecn (
@@ -169,96 +157,66 @@ module spb_fb_unit
   end
 
   // ---------------------------------------------------------------------------
-  // Write-back
+  // Input take, write-back and store addresses
   // ---------------------------------------------------------------------------
-  // One result a cycle, lowest engine first. F_(dc-2) and B_1 go to the V
-  // bank as V_(dc-1) and V_0, because only the output reads them. The result
-  // is registered before it is written, because the engine outputs fan out to
-  // every tile of three banks. Its done mark is set a cycle before the write,
-  // which an operand read, made a cycle after the pick, never meets. The
-  // output stage holds back a read of the word being written. Above n_m = 16
-  // a V result writes its high word in the next cycle, and no result is taken
-  // in between.
-  logic [FB_ENGINES-1:0]   result_grant;
-  spb_msg_t                result_msg;
-  logic                    result_hold;
-  logic                    wb_valid_q;
-  logic                    wb_high_q;
-  logic                    wb_wide_q;
-  logic [FB_ROW_W-1:0]     wb_row_q;
-  logic [DEG_W-1:0]        result_degree;
-  spb_fb_kind_e            result_bank;
-  logic [FB_INDEX_W-1:0]   result_index;
+  logic                  wb_valid_q;
+  logic                  wb_high_q;
+  logic                  wb_wide_q;
+  logic [FB_ROW_W-1:0]   wb_row_q;
+  spb_fb_kind_e          wb_bank_q;
+  logic [FB_INDEX_W-1:0] wb_index_q;
+  logic [FB_SLOT_W-1:0]  wb_slot_q;
+  spb_msg_t              wb_msg_q;
+  logic                  in_wide;
+  logic [FB_INDEX_W-1:0] out_index;
+  logic [FB_SLOT_W-1:0]  out_slot;
+  logic                  head_wide;
 
-  spb_fb_kind_e            wb_bank_q;
-  logic [FB_INDEX_W-1:0]   wb_index_q;
-  logic [FB_SLOT_W-1:0]    wb_slot_q;
-  spb_msg_t                wb_msg_q;
-
-  always_comb begin
-    result_grant = engine_out_valid & (~engine_out_valid + FB_ENGINES'(1'b1));
-    result_key   = '0;
-    result_msg   = '0;
-    for (int e = 0; e < FB_ENGINES; e++) begin
-      result_key = result_key | (result_grant[e] ? engine_out_key[e] : spb_fb_key_t'('0));
-      result_msg = result_msg | (result_grant[e] ? engine_out_msg[e] : spb_msg_t'('0));
-    end
-  end
-
-  assign result_hold      = wb_valid_q && wb_wide_q && !wb_high_q && (wb_bank_q == FB_V);
-  assign engine_out_ready = result_hold ? '0 : result_grant;
-  assign result_take      = (engine_out_valid != '0) && !result_hold;
-  assign result_degree    = row_edges_q[result_key.row];
-
-  always_comb begin
-    result_bank  = result_key.id.kind;
-    result_index = result_key.id.index;
-    if ((result_key.id.kind == FB_F) && (result_key.id.index == result_degree - DEG_TWO)) begin
-      result_bank  = FB_V;
-      result_index = result_degree - DEG_ONE;
-    end else if ((result_key.id.kind == FB_B) && (result_key.id.index == INDEX_ONE)) begin
-      result_bank  = FB_V;
-      result_index = '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_valid_q <= 1'b0;
-      wb_high_q  <= 1'b0;
-    end else begin
-      wb_valid_q <= result_take || result_hold;
-      wb_high_q  <= result_hold;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (result_take) begin
-      wb_row_q   <= result_key.row;
-      wb_bank_q  <= result_bank;
-      wb_index_q <= result_index;
-      wb_slot_q  <= row_base_q[result_key.row] + FB_SLOT_W'(result_index);
-      wb_wide_q  <= row_cfg_q[result_key.row].nm > NM_NARROW;
-      wb_msg_q   <= result_msg;
-    end
-  end
+  spb_fb_writeback u_writeback (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (in_valid),
+    .in_ready        (in_ready),
+    .in_take         (in_take),
+    .in_nm           (in_cfg.nm),
+    .in_wide         (in_wide),
+    .in_row_room     (in_row_room),
+    .in_tag_room     (in_tag_room),
+    .in_busy         (in_busy),
+    .row_edges_q     (row_edges_q),
+    .row_cfg_q       (row_cfg_q),
+    .row_base_q      (row_base_q),
+    .row_head_q      (row_head_q),
+    .op_engine_q     (op_engine_q),
+    .op_valid_q      (op_valid_q),
+    .engine_in_valid (engine_in_valid),
+    .engine_out_valid(engine_out_valid),
+    .engine_out_ready(engine_out_ready),
+    .engine_out_msg  (engine_out_msg),
+    .engine_out_key  (engine_out_key),
+    .result_take     (result_take),
+    .result_key      (result_key),
+    .wb_valid_q      (wb_valid_q),
+    .wb_high_q       (wb_high_q),
+    .wb_wide_q       (wb_wide_q),
+    .wb_row_q        (wb_row_q),
+    .wb_bank_q       (wb_bank_q),
+    .wb_index_q      (wb_index_q),
+    .wb_slot_q       (wb_slot_q),
+    .wb_msg_q        (wb_msg_q),
+    .out_index       (out_index),
+    .out_slot        (out_slot),
+    .head_wide       (head_wide)
+  );
 
   // ---------------------------------------------------------------------------
   // Message store
   // ---------------------------------------------------------------------------
-  logic                  in_wide;
   logic                  out_read;
   logic                  out_read_high_q;
   logic                  out_from_input;
-  logic [FB_INDEX_W-1:0] out_index;
-  logic [FB_SLOT_W-1:0]  out_slot;
-  logic                  head_wide;
   spb_msg_t              out_read_msg;
   logic                  out_port_busy;
-
-  assign in_wide   = in_cfg.nm > NM_NARROW;
-  assign out_slot  = row_base_q[row_head_q] + FB_SLOT_W'(out_index);
-  assign head_wide = row_cfg_q[row_head_q].nm > NM_NARROW;
 
   spb_fb_store u_store (
     .clk           (clk),

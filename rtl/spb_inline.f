@@ -44,6 +44,7 @@ rtl/spb_fb_sched_rom.sv
 rtl/spb_fb_rows.sv
 rtl/spb_fb_pick.sv
 rtl/spb_fb_store.sv
+rtl/spb_fb_writeback.sv
 rtl/spb_fb_out.sv
 rtl/spb_fb_unit.sv
 rtl/spb_cn_array.sv

@@ -7,6 +7,7 @@ rtl/spb_ecn.sv
 rtl/spb_fb_rows.sv
 rtl/spb_fb_pick.sv
 rtl/spb_fb_store.sv
+rtl/spb_fb_writeback.sv
 rtl/spb_fb_out.sv
 rtl/spb_fb_unit.sv
 dv/checkers/spb_ecn_checker.sv
