@@ -57,6 +57,7 @@ rtl/spb_edge_fetch.sv
 rtl/spb_layer_issue.sv
 rtl/spb_layer_retire.sv
 rtl/spb_dec_hold.sv
+rtl/spb_slot_control.sv
 rtl/spb_layer_admit.sv
 rtl/spb_c2v_write.sv
 rtl/spb_former_write.sv

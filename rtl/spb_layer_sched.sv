@@ -372,6 +372,7 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0] issue_want;
   logic [NUM_DEC_SLOTS-1:0] release_grant;
   logic [NUM_DEC_SLOTS-1:0] slot_flowing;
+  logic [NUM_DEC_SLOTS-1:0] slot_lane_valid;
 
   // Observation points for the bound checker and the testbench
   logic [NUM_DEC_SLOTS-1:0]              obs_layer_start;
@@ -381,7 +382,6 @@ module spb_layer_sched
   logic [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0]             obs_take_valid;
   logic [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0][EDGE_W-1:0] obs_take_edge;
   logic [NUM_DEC_SLOTS-1:0][NUM_LANES-1:0][FRAME_W-1:0] obs_take_frame;
-  logic [NUM_DEC_SLOTS-1:0]              obs_edge_wait;
   logic [NUM_DEC_SLOTS-1:0][HOLD_SLOTS-1:0] obs_hold_written;
   logic [NUM_DEC_SLOTS-1:0]              obs_renew;
 
@@ -394,14 +394,8 @@ module spb_layer_sched
   for (genvar s = 0; s < NUM_DEC_SLOTS; s++) begin : g_slot
     localparam logic [SLOT_IDX_W-1:0] SLOT = SLOT_IDX_W'(s);
 
-    typedef enum logic [1:0] {
-      SL_IDLE = 2'd0,
-      SL_RUN  = 2'd1,
-      SL_OPEN = 2'd2
-    } slot_state_e;
-
-    slot_state_e      state_q;
     spb_frame_info_t  info;
+    logic             start_new;
     logic             fetch_flush;
     logic             fetch_idle;
     logic             fetch_drained;
@@ -428,50 +422,51 @@ module spb_layer_sched
     logic [NUM_LANES-1:0] row_mine;
     logic [NUM_LANES-1:0] wr_mine;
 
-    // Once every layer of the frame has been issued, or the frame has stopped
-    // and its staged layer has been issued, the slot is sealed and opened to
-    // the next frame, which is issued while the sealed frame drains. A frame
-    // only stops while no sealed frame drains, so a stopped frame is always
-    // sealed.
-    assign info        = stage_info_all[slot_frame[s]];
-    assign slot_nm[s]  = info.cfg.nm;
-    assign seal        = (state_q == SL_RUN) && !issue_busy && !draining && (stop || fetch_drained);
-    assign renew       = (state_q == SL_OPEN) && slot_start[s];
-    assign fetch_flush = seal;
+    spb_slot_control u_control (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_index     (SLOT),
+      .frame_info     (stage_info_all),
+      .slot_frame     (slot_frame[s]),
+      .info           (info),
+      .slot_nm        (slot_nm[s]),
+      .slot_start     (slot_start[s]),
+      .start_new      (start_new),
+      .renew          (renew),
+      .seal           (seal),
+      .slot_open      (slot_open[s]),
+      .slot_done      (slot_done[s]),
+      .slot_done_old  (slot_done_old[s]),
+      .fetch_flush    (fetch_flush),
+      .fetch_idle     (fetch_idle),
+      .fetch_drained  (fetch_drained),
+      .issue_busy     (issue_busy),
+      .stop           (stop),
+      .old_done       (old_done),
+      .draining       (draining),
+      .issue_want     (issue_want[s]),
+      .slot_mapped    (slot_mapped[s]),
+      .release_want   (release_want[s]),
+      .slot_old_busy  (slot_old_busy[s]),
+      .slot_old_frame (slot_old_frame[s]),
+      .retire_frame   (retire_frame[s]),
+      .lane_valid     (lane_valid[s]),
+      .slot_lane_valid(slot_lane_valid[s]),
+      .dec_valid      (dec_valid),
+      .dec_found      (dec_found),
+      .dec_slot       (dec_slot),
+      .dec_mine       (dec_mine),
+      .row_valid      (row_valid),
+      .row_found      (row_found),
+      .row_slot       (row_slot),
+      .row_mine       (row_mine),
+      .wr_done        (mem_wr_done[NUM_LANES-1:0]),
+      .wr_last        (wr_last),
+      .wr_slot        (wr_slot),
+      .wr_mine        (wr_mine)
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_q <= SL_IDLE;
-      end else begin
-        case (state_q)
-          SL_IDLE: begin
-            if (slot_start[s]) begin
-              state_q <= SL_RUN;
-            end
-          end
-          SL_RUN: begin
-            if (seal) begin
-              state_q <= SL_OPEN;
-            end
-          end
-          SL_OPEN: begin
-            if (slot_start[s]) begin
-              state_q <= SL_RUN;
-            end else if (old_done) begin
-              state_q <= SL_IDLE;
-            end
-          end
-          default: begin
-            state_q <= SL_IDLE;
-          end
-        endcase
-      end
-    end
-
-    assign slot_open[s]     = (state_q == SL_OPEN) && fetch_idle;
-    assign slot_done[s]     = (state_q == SL_OPEN) && old_done && !slot_start[s];
-    assign slot_done_old[s] = old_done && ((state_q != SL_OPEN) || slot_start[s]);
-    assign slot_renew[s]    = renew;
+    assign slot_renew[s] = renew;
 
     spb_edge_fetch u_fetch (
       .clk         (clk),
@@ -495,7 +490,7 @@ module spb_layer_sched
     spb_layer_issue u_issue (
       .clk            (clk),
       .rst_n          (rst_n),
-      .start          (slot_start[s] && !renew),
+      .start          (start_new),
       .renew          (renew),
       .start_frame    (slot_frame[s]),
       .start_info     (info),
@@ -528,24 +523,12 @@ module spb_layer_sched
       .layer_seq      (obs_layer_seq[s])
     );
 
-    // No layer of a frame issues before its C2V group is mapped
-    assign release_want[s] = issue_want[s] && slot_mapped[s];
-
-    assign obs_edge_wait[s]    = (state_q == SL_RUN) && !stop && !issue_busy && !edge_valid;
     assign obs_hold_written[s] = hold_written;
-
-    always_comb begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        dec_mine[l] = dec_valid[l] && dec_found[l] && dec_slot[l] == SLOT;
-        row_mine[l] = row_valid[l] && row_found[l] && row_slot[l] == SLOT;
-        wr_mine[l]  = mem_wr_done[l] && wr_last[l] && wr_slot[l] == SLOT;
-      end
-    end
 
     spb_layer_retire u_retire (
       .clk            (clk),
       .rst_n          (rst_n),
-      .start          (slot_start[s] && !renew),
+      .start          (start_new),
       .renew          (renew),
       .seal           (seal),
       .seal_seq       (slot_next_seq[s]),
@@ -591,25 +574,11 @@ module spb_layer_sched
 
   assign obs_renew = slot_renew;
 
-  // The decision buffer follows the frame that the walk retires
-  always_comb begin
-    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-      retire_frame[s] = slot_old_busy[s] ? slot_old_frame[s] : slot_frame[s];
-    end
-  end
 
 
   // ---------------------------------------------------------------------------
   // Layer admission
   // ---------------------------------------------------------------------------
-  logic [NUM_DEC_SLOTS-1:0] slot_lane_valid;
-
-  always_comb begin
-    for (int s = 0; s < NUM_DEC_SLOTS; s++) begin
-      slot_lane_valid[s] = |lane_valid[s];
-    end
-  end
-
   spb_layer_admit u_admit (
     .clk            (clk),
     .rst_n          (rst_n),

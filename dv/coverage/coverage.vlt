@@ -12,13 +12,13 @@
 coverage_off -file "*rtl/spb_edge_fetch.sv" -lines 139           // default: begin
 coverage_off -file "*rtl/spb_encoder.sv" -lines 161              // default:   state_q <= ENC_IDLE;
 coverage_off -file "*rtl/spb_inline_seq.sv" -lines 259           // default: begin
-coverage_off -file "*rtl/spb_layer_sched.sv" -lines 464          // default: begin
 coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 192          // default: begin
 coverage_off -file "*rtl/spb_offload_queue.sv" -lines 274        // default: begin
 coverage_off -file "*rtl/spb_offload_stream.sv" -lines 317       // default: begin
 coverage_off -file "*rtl/spb_output.sv" -lines 185               // default: begin
 coverage_off -file "*rtl/spb_ring_cq.sv" -lines 261              // default: begin
 coverage_off -file "*rtl/spb_router_enc.sv" -lines 342           // default: begin
+coverage_off -file "*rtl/spb_slot_control.sv" -lines 110         // default: begin
 
 // Default arm of a case over every encoding of its state, never taken
 coverage_off -file "*rtl/spb_job_router.sv" -lines 382           // default: begin
