@@ -15,6 +15,9 @@ package spb_cn_pkg;
   // Cycles from the pick of a step in the FB unit to its load into a sorter
   localparam int ECN_LOAD_AHEAD = 3;
 
+  // Sorter contexts of one engine, used in turn
+  localparam int ECN_CONTEXTS = 2;
+
   // A list element is the pair (row of A, column of B). The cell also holds the
   // cost of its right neighbour in the row and the B cost one column further.
   typedef struct packed {

@@ -31,48 +31,42 @@ module spb_ecn
   output logic     [TAG_BITS-1:0] out_tag
 );
 
-  localparam int CONTEXTS = 2;
-
   // ---------------------------------------------------------------------------
-  // Input turn
+  // Turns
   // ---------------------------------------------------------------------------
-  // in_ready_ahead: a step presented ECN_LOAD_AHEAD cycles later is taken at
-  // once, provided no other step is taken in between.
-  logic                turn_in_q;
-  logic                turn_out_q;
-  logic [CONTEXTS-1:0] load_valid;
-  logic [CONTEXTS-1:0] load_ready;
-  logic [CONTEXTS-1:0] load_ready_ahead;
-  logic                in_take;
+  logic     [ECN_CONTEXTS-1:0]               load_valid;
+  logic     [ECN_CONTEXTS-1:0]               load_ready;
+  logic     [ECN_CONTEXTS-1:0]               load_ready_ahead;
+  logic     [ECN_CONTEXTS-1:0]               result_valid;
+  logic     [ECN_CONTEXTS-1:0]               result_ready;
+  spb_msg_t [ECN_CONTEXTS-1:0]               result_msg;
+  logic     [ECN_CONTEXTS-1:0][TAG_BITS-1:0] result_tag;
 
-  assign in_ready       = load_ready[turn_in_q];
-  assign in_ready_ahead = load_ready_ahead[turn_in_q];
-  assign in_take        = in_valid && in_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_in_q <= 1'b0;
-    end else begin
-      if (in_take) begin
-        turn_in_q <= !turn_in_q;
-      end
-    end
-  end
+  spb_ecn_turn #(
+    .TAG_BITS(TAG_BITS)
+  ) u_turn (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (in_valid),
+    .in_ready        (in_ready),
+    .in_ready_ahead  (in_ready_ahead),
+    .load_valid      (load_valid),
+    .load_ready      (load_ready),
+    .load_ready_ahead(load_ready_ahead),
+    .result_valid    (result_valid),
+    .result_ready    (result_ready),
+    .result_msg      (result_msg),
+    .result_tag      (result_tag),
+    .out_valid       (out_valid),
+    .out_ready       (out_ready),
+    .out_msg         (out_msg),
+    .out_tag         (out_tag)
+  );
 
   // ---------------------------------------------------------------------------
   // Sorter contexts
   // ---------------------------------------------------------------------------
-  logic     [CONTEXTS-1:0]            result_valid;
-  logic     [CONTEXTS-1:0]            result_ready;
-  spb_msg_t [CONTEXTS-1:0]            result_msg;
-  logic     [CONTEXTS-1:0][TAG_BITS-1:0] result_tag;
-
-  for (genvar c = 0; c < CONTEXTS; c++) begin : g_context
-    localparam logic TURN = 1'(c);
-
-    assign load_valid[c]   = in_valid && (turn_in_q == TURN);
-    assign result_ready[c] = out_ready && (turn_out_q == TURN);
-
+  for (genvar c = 0; c < ECN_CONTEXTS; c++) begin : g_context
     spb_ecn_sorter #(
       .TAG_BITS(TAG_BITS)
     ) u_sorter (
@@ -92,21 +86,6 @@ module spb_ecn
       .result_msg      (result_msg[c]),
       .result_tag      (result_tag[c])
     );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Output in turn
-  // ---------------------------------------------------------------------------
-  assign out_valid = result_valid[turn_out_q];
-  assign out_msg   = result_msg[turn_out_q];
-  assign out_tag   = result_tag[turn_out_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_out_q <= 1'b0;
-    end else if (out_valid && out_ready) begin
-      turn_out_q <= !turn_out_q;
-    end
   end
 
 endmodule

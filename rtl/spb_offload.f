@@ -45,6 +45,7 @@ rtl/spb_vn_chain.sv
 rtl/spb_vn_merge.sv
 rtl/spb_vn_unit.sv
 rtl/spb_ecn_sorter.sv
+rtl/spb_ecn_turn.sv
 rtl/spb_ecn.sv
 rtl/spb_fb_sched_rom.sv
 rtl/spb_fb_rows.sv

@@ -1,6 +1,7 @@
 rtl/spb_pkg.sv
 rtl/spb_cn_pkg.sv
 rtl/spb_ecn_sorter.sv
+rtl/spb_ecn_turn.sv
 rtl/spb_ecn.sv
 dv/checkers/spb_ecn_checker.sv
 dv/checkers/spb_ecn_sorter_checker.sv

@@ -3,6 +3,7 @@ rtl/spb_cn_pkg.sv
 rtl/spb_ram_1r1w.sv
 rtl/spb_fb_sched_rom.sv
 rtl/spb_ecn_sorter.sv
+rtl/spb_ecn_turn.sv
 rtl/spb_ecn.sv
 rtl/spb_fb_rows.sv
 rtl/spb_fb_pick.sv
