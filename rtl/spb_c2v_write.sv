@@ -152,7 +152,9 @@ module spb_c2v_write
     write_t            pop_entry;
 
     assign info      = frame_info[c2v_tag[l].frame];
-    assign last_word = !info.cfg.wide || word_q;
+    // The field width is read only under c2v_valid, so that c2v_ready is known
+    // while no message is offered.
+    assign last_word = !(c2v_valid[l] && info.cfg.wide) || word_q;
     assign match     = slot_of(c2v_tag[l].frame, slot_frame, slot_busy, slot_old_frame, slot_old_busy);
     assign hold      = hold_index(c2v_tag[l].iter[HOLD_W-1:0], c2v_tag[l].layer[HOLD_W-1:0],
                                   info.layers[HOLD_W-1:0]) + frame_base_q[c2v_tag[l].frame];

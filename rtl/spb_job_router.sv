@@ -128,9 +128,12 @@ module spb_job_router
   logic          dec_load;
   logic          dec_free;
 
-  assign is_encode   = core_job.op == OP_ENCODE;
+  // The job fields are read only under core_job_valid, so that core_job_ready
+  // is known while no job is offered and the fields are still unknown. An idle
+  // ready then shows the room for a decode job with a copy.
+  assign is_encode   = core_job_valid && core_job.op == OP_ENCODE;
   assign enc_refused = !core_job.copy_ok || !core_job_hdr.encodable;
-  assign room        = order_push_ready && (stream_push_ready || !core_job.copy_ok);
+  assign room        = order_push_ready && (stream_push_ready || (core_job_valid && !core_job.copy_ok));
 
   assign enc_job_valid   = core_job_valid && is_encode && room;
   assign enc_job         = core_job;

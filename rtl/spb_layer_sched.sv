@@ -172,6 +172,8 @@ module spb_layer_sched
   spb_cause_e                                        head_cause;
   logic                                              head_free;
 
+  // The done frame is read only under fdone_valid, so that fdone_ready is
+  // known while no report is offered.
   spb_frame_table u_frames (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -195,7 +197,7 @@ module spb_layer_sched
     .done_frame       (fdone_frame),
     .done_abort       (fdone_abort),
     .done_bad_poly    (fdone_bad_poly),
-    .stage_writes_idle(former_idle[fdone_frame]),
+    .stage_writes_idle(!fdone_valid || former_idle[fdone_frame]),
     .slot_start       (slot_start),
     .slot_busy        (slot_busy),
     .slot_frame       (slot_frame),

@@ -21,7 +21,7 @@ coverage_off -file "*rtl/spb_router_enc.sv" -lines 342           // default: beg
 coverage_off -file "*rtl/spb_slot_control.sv" -lines 110         // default: begin
 
 // Default arm of a case over every encoding of its state, never taken
-coverage_off -file "*rtl/spb_job_router.sv" -lines 382           // default: begin
+coverage_off -file "*rtl/spb_job_router.sv" -lines 385           // default: begin
 coverage_off -file "*rtl/spb_prof_ctl.sv" -lines 218             // default:    edge_state_q <= ED_IDLE;
 coverage_off -file "*rtl/spb_ring_fe.sv" -lines 352              // default: begin
 
