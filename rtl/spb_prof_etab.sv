@@ -63,6 +63,18 @@ module spb_prof_etab
   // ---------------------------------------------------------------------------
   // Read port arbitration
   // ---------------------------------------------------------------------------
+  // The copy field of a port is forced to zero while the port makes no
+  // request. The readies then stay known in the netlist while idle fields
+  // are unknown, which a valid term alone does not ensure, because synthesis
+  // drops it where the grant already implies the request.
+  logic [NUM_ETAB_PORTS-1:0][COPY_W-1:0] req_copy;
+
+  always_comb begin
+    for (int p = 0; p < NUM_ETAB_PORTS; p++) begin
+      req_copy[p] = et_req_valid[p] ? et_req_copy[p] : '0;
+    end
+  end
+
   // Ports that name the same copy in one cycle are served round robin, from
   // the port after the one served last on that copy.
   logic [COPIES-1:0][PORT_W-1:0]           last_port_q;
@@ -73,7 +85,7 @@ module spb_prof_etab
   always_comb begin
     for (int c = 0; c < COPIES; c++) begin
       for (int p = 0; p < NUM_ETAB_PORTS; p++) begin
-        copy_wants[c][p] = et_req_valid[p] && et_req_copy[p] == COPY_W'(unsigned'(c));
+        copy_wants[c][p] = et_req_valid[p] && req_copy[p] == COPY_W'(unsigned'(c));
       end
 
       copy_grant[c] = 1'b0;
@@ -92,7 +104,7 @@ module spb_prof_etab
     end
 
     for (int p = 0; p < NUM_ETAB_PORTS; p++) begin
-      et_req_ready[p] = copy_grant[et_req_copy[p][SEL_W-1:0]] && copy_port[et_req_copy[p][SEL_W-1:0]] == PORT_W'(unsigned'(p));
+      et_req_ready[p] = copy_grant[req_copy[p][SEL_W-1:0]] && copy_port[req_copy[p][SEL_W-1:0]] == PORT_W'(unsigned'(p));
     end
   end
 
@@ -176,7 +188,7 @@ module spb_prof_etab
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_ETAB_PORTS; p++) begin
       if (et_req_valid[p] && et_req_ready[p]) begin
-        rsp_copy_q[p] <= et_req_copy[p];
+        rsp_copy_q[p] <= req_copy[p];
       end
       if (rsp_pending_q[p]) begin
         et_rsp_data[p] <= ram_rdata[rsp_copy_q[p][SEL_W-1:0]];
