@@ -15,6 +15,9 @@ package spb_cn_pkg;
   // Cycles from the pick of a step in the FB unit to its load into a sorter
   localparam int ECN_LOAD_AHEAD = 3;
 
+  // Sorter contexts of one engine, used in turn
+  localparam int ECN_CONTEXTS = 2;
+
   // A list element is the pair (row of A, column of B). The cell also holds the
   // cost of its right neighbour in the row and the B cost one column further.
   typedef struct packed {
@@ -78,6 +81,8 @@ package spb_cn_pkg;
     logic [FB_ROW_W-1:0]    row;
     spb_fb_msg_id_t         id;
   } spb_fb_key_t;
+
+  localparam int FB_KEY_W = $bits(spb_fb_key_t);
 
   // One step of a row schedule: the message it produces and its engine
   typedef struct packed {

@@ -9,6 +9,7 @@ rtl/spb_core_fifo.sv
 rtl/spb_core_ram_fifo.sv
 rtl/spb_decision_queue.sv
 rtl/spb_core_fork.sv
+rtl/spb_lane_links.sv
 rtl/spb_gf_mul.sv
 rtl/spb_gf_tables.sv
 rtl/spb_gf_perm.sv
@@ -16,17 +17,20 @@ rtl/spb_former_front.sv
 rtl/spb_former_gearbox.sv
 rtl/spb_former_half_sort.sv
 rtl/spb_former_lane.sv
+rtl/spb_former_collect.sv
 rtl/spb_sym_former.sv
 rtl/spb_vn_engine.sv
 rtl/spb_vn_chain.sv
 rtl/spb_vn_merge.sv
 rtl/spb_vn_unit.sv
 rtl/spb_ecn_sorter.sv
+rtl/spb_ecn_turn.sv
 rtl/spb_ecn.sv
 rtl/spb_fb_sched_rom.sv
 rtl/spb_fb_rows.sv
 rtl/spb_fb_pick.sv
 rtl/spb_fb_store.sv
+rtl/spb_fb_writeback.sv
 rtl/spb_fb_out.sv
 rtl/spb_fb_unit.sv
 rtl/spb_cn_array.sv
@@ -40,6 +44,7 @@ rtl/spb_edge_fetch.sv
 rtl/spb_layer_issue.sv
 rtl/spb_layer_retire.sv
 rtl/spb_dec_hold.sv
+rtl/spb_slot_control.sv
 rtl/spb_layer_admit.sv
 rtl/spb_c2v_write.sv
 rtl/spb_former_write.sv
