@@ -168,7 +168,7 @@ after the other beside the mutant run.
 | make soak | Reconfiguration soak of 10,000 frames on both builds (outside CI) |
 | make accuracy | Fixed-point model against floating-point BP, 5,000 frames per point (outside CI) |
 | make synth, make pnr | ASAP7 flow: both tops synthesized block by block and timed linked in OpenSTA, or one unit; layout of the units of syn/units.txt, or one unit (see Implementation, outside CI) |
-| make netlist, make xcheck | Gate-level simulation of synthesized units in Icarus with the platform's ASAP7 cell models and the RAM macro models: a netlist against its RTL on random stimulus, and every unit of dv/netlist/units.txt started from X with its control outputs known after reset, the tops from their block netlists with the lane blocks as stand-ins (outside CI, needs the OpenROAD flow) |
+| make xcheck | Gate-level simulation of synthesized units in Icarus with the platform's ASAP7 cell models and the RAM macro models: every unit of dv/netlist/units.txt started from X with its control outputs known after reset, the tops from their block netlists with the lane blocks as stand-ins (outside CI, needs the OpenROAD flow) |
 | make netlist_top | One top-level test of the harness on a top built in Verilator from the block netlists of make synth, with the platform's combinational cell models and the flop models of dv/netlist/asap7_flops.v, without checkers or coverage (outside CI) |
 
 The tests below were moved from make test to `make measure`, because they measure a
@@ -458,10 +458,6 @@ Section 7.2).
 | spb_fb_unit (block, with check engines) | 315,287 | 65 s, 2.7 GB | 65 s |
 | spb_msg_mem (block) | 209,227 | 27 s, 2.0 GB | 27 s |
 
-`make netlist` compared the netlists of spb_regs and spb_dma with their RTL on random
-stimulus without a mismatch, in Verilator with the platform's combinational models and
-the flop models of dv/netlist/asap7_flops.v.
-
 `make netlist_top` built the Inline top in Verilator from its 17 block netlists
 (4,397,588 cells) of this release's make synth. Its 11 block libraries took 3,729 s
 (peak 3.8 GB) and the final build 195 s, 5,498 s of CPU time in all, and
@@ -476,14 +472,21 @@ Implementation uses the OpenROAD flow with ASAP7 from one configuration (syn/con
 and one constraint file (syn/constraint.sdc). The clock is 480 MHz, with 50 ps of setup and
 20 ps of hold uncertainty. Inputs are driven by the platform's synthesis driver cell
 (BUFx2_ASAP7_75t_R) and outputs carry its synthesis load of 3.898 fF. Every port except the
-clock has a maximum delay of 30% of the period and a minimum delay of 5% on inputs and
-zero on outputs. Port delays are counted from the clock arrival at one of the unit's own
+clock has a maximum delay of 30% of the period and a minimum delay of zero, inputs and
+outputs alike. An output promises only that its data holds until the clock edge, and an
+input assumes no more, so hold between two units is covered by each unit's own port
+checks and the 20 ps hold uncertainty, which stands for the clock tree between them.
+Setup between units is checked only by the linked timing of `make synth`, before
+placement. Hold is repaired to a margin of 15 ps (HOLD_SLACK_MARGIN), because the routed
+parasitics took up to 2 ps back from the repair on short paths into macro data pins.
+Port delays are counted from the clock arrival at one of the unit's own
 flops, so after clock tree synthesis they include the unit's insertion delay at each
 corner, as the flops that drive and receive the ports on a chip sit on the same clock
 tree. A unit without a flop has no such reference, so the constraint file stops with an
 error rather than count its ports from the ideal edge. There are no other timing
-exceptions. The flow runs in a folder outside the
-repository, named by `SYN_WORK`. For synthesis, `spb_ram` maps every array over 4,096
+exceptions. The flow runs in a folder outside the repository, named by `SYN_WORK`. It
+stamps syn/config.mk, syn/constraint.sdc, the unit's parameters and its file list, and
+deletes the unit's earlier results, logs, objects and reports when the stamp changes. For synthesis, `spb_ram` maps every array over 4,096
 bits to ASAP7 fakeram macros and `spb_ram_1r1w` to fakeregfile macros when
 `SPB_SYNTH_MACROS` is defined. The check engine keeps its own hierarchy in synthesis
 (keep_hierarchy).
@@ -494,7 +497,9 @@ the remaining top-level logic (glue) likewise, and OpenSTA links the netlists of
 and times it at the slow corner with the constraint file at the top's ports. The lane
 blocks (operand gather, VN unit, GF permutation, decision, syndrome, FB unit) enter the
 link as OpenSTA timing models, because eight copies of their netlists would need about
-13 GB in OpenSTA; their own register-to-register paths are timed on their netlists.
+13 GB in OpenSTA; their own register-to-register paths are timed on their netlists. The
+timing models and the lane blocks' own figures are made under the same constraint file,
+with its 50 ps of setup uncertainty.
 A block netlist newer than its sources is reused. `make synth UNIT=<module>` synthesizes
 one unit.
 
@@ -519,38 +524,48 @@ without a unit lays out every whole and reduced unit of syn/units.txt three at a
 started only while the memory shares of the running units stay within 24 GB
 (PNR_MEMORY_GB), each share scaled from 18 GB at 60,000 cells. A unit past 40,000 cells
 is laid out through its listed sub-units or at the reduced parameters named there.
-spb_ecn is laid out through spb_ecn_sorter, whose two instances hold all of it but a
-small output select. spb_msg_mem is laid out with one read and one write port and short
-queues, spb_prof_etab with four of its sixteen edge-table copies (COPIES=4), and
+spb_ecn is laid out through spb_ecn_sorter and spb_ecn_turn. spb_msg_mem is laid out
+with one read and one write port and short queues, because two of each give 61,301 cells
+(two reads and one write 51,120, one read and two writes 44,637; SYN_REDUCED=1 make synth
+UNIT=spb_msg_mem), spb_prof_etab with four of its sixteen edge-table copies (COPIES=4), and
 spb_layer_issue with two-entry lane queues (LANE_DEPTH=2). `SYN_REDUCED=1 make synth
 UNIT=<module>` synthesizes a reduced unit at the parameters of its line. Where the pins
 of a unit need more die edge than 40% utilization gives, the configuration makes its die
-a square sized from the pin count. With `PNR_REUSE=1`, make pnr keeps the finished
-layout of a unit whose netlist (without its source line attributes), syn/config.mk and
-syn/constraint.sdc are those it was laid out from, so the list can be laid out over
-several runs.
+a square sized from the pin count. Every unit is laid out at the parameters of its
+instance in the tops, which are also its defaults. With `PNR_REUSE=1`, make pnr keeps the
+finished layout of a unit whose netlist (without its source line attributes) and stamp
+are those it was laid out from, so the list can be laid out over several runs; otherwise
+every layout step runs again.
 
-The logic of a split unit outside its listed sub-units (glue) is not laid out. It was
+The logic of a split unit outside its listed sub-units (glue) is not laid out, so the
+glue of five split units was moved into leaf units of its own: spb_former_collect
+(12,280 cells) in the symbol former, spb_lane_links (991 per lane) in the decoder core,
+spb_fb_writeback (3,923) in the FB unit, spb_slot_control (1,450 per slot) in the layer
+scheduler and spb_ecn_turn (1,123) in the check engine (make synth UNIT=<leaf>). Each
+parent was proved equal to its earlier version with Yosys (equiv_make, equiv_simple and
+equiv_induct over the flattened parent with its listed sub-units as black boxes, every
+cell proven), and a planted change in a copy failed the check. The glue that remains was
 measured by synthesizing each parent with the settings of make synth and its listed
-sub-units as black boxes, and the totals come from the block netlists of make synth
-(spb_ctrl, spb_dec_core and spb_cn_array, which have no block netlist, as the sum of
-their parts). The table below gives the glue of every split unit.
+sub-units as black boxes. The totals come from the block netlists of the previous make
+synth, before the leaf units (spb_ctrl, spb_dec_core and spb_cn_array, which have no
+block netlist, as the sum of their parts). The table below gives the glue of every split
+unit.
 
-| Parent | Cells outside the listed sub-units | Cells in all |
+| Parent | Cells outside the listed sub-units | Cells in all (previous make synth) |
 | --- | --- | --- |
 | spb_offload | 0 | 4,580,281 |
 | spb_inline | 2 | 4,397,588 |
 | spb_ctrl | 66 | 94,973 (Offload), 94,925 (Inline) |
 | spb_profile_mgr | 276 | 93,901 |
 | spb_offload_io | 24 | 85,878 |
-| spb_encoder | 894 | 101,253 |
-| spb_dec_core | 7,206 | 4,275,862 |
+| spb_encoder | 894 (job record, state machine and GF-table build control) | 101,253 |
+| spb_dec_core | 2 (was 7,206) | 4,275,862 |
 | spb_cn_array | 0 | 2,522,296 |
-| spb_fb_unit | 3,951 | 315,287 |
-| spb_sym_former | 11,750 | 119,392 |
+| spb_fb_unit | 0 (was 3,951) | 315,287 |
+| spb_sym_former | 0 (was 11,750) | 119,392 |
 | spb_vn_unit | 27 | 95,629 |
-| spb_ecn | 1,122 | 46,054 |
-| spb_layer_sched | 3,120 | 319,613 |
+| spb_ecn | 0 (was 1,122) | 46,054 |
+| spb_layer_sched | 44 (was 3,120) | 319,613 |
 
 ## Known Issues
 
@@ -559,8 +574,9 @@ with their failure messages and do not fail `make test`.
 
 | Item | Reason |
 | --- | --- |
-| The second job stages behind the first | One former stages one frame at a time, and the block takes the second job's whole input ahead of the former (the burst buffer in Inline, the LLR read buffer in Offload). The second job's staging (573 cycles for the test code) therefore runs after the first frame has taken its slot, while slot 1 is empty and the first frame issues alone. The code-change tests count these cycles: 395 in code_switch_behind_gf256_inline, 412 in code_switch_behind_gf256_offload, 526 in code_switch_random_offload, 382 in code_switch_random_inline and 2,306 in code_switch_fragment_inline (limit 64). The decoder core, fed at the former's rate, counts 29 for the same change (dec_core_code_switch_long). Staging both frames side by side, or reading the input later, would only start the count later, and the array would take its edges no sooner (Design Review R29); a trial that read the last LLRs of each Offload input late passed the count (26) while the first frame's first edge came 203 cycles later. A second former with its own input stream was not designed. This is the second attempt at the target, and the five tests are known failures. |
-| A next frame whose channel pages do not fit beside a pair that fits | When two decoding frames leave fewer free pages than the next frame's channel group, the next frame stages only after one of them ends, although it fits beside the other (Design Review R25). code_switch_random_inline shows it behind two 16-page frames: 474 idle cycles for a 3-page frame. |
+| The second job stages behind the first | One former stages one frame at a time, and the block takes the second job's whole input ahead of the former (the burst buffer in Inline, the LLR read buffer in Offload). The second job's staging (573 cycles for the test code) therefore runs after the first frame has taken its slot, while slot 1 is empty and the first frame issues alone. The five code-change tests that keep the stricter count of every idle cycle with a slot empty count these cycles at the change to the second job: 395 in code_switch_behind_gf256_inline, 412 in code_switch_behind_gf256_offload, 526 in code_switch_random_offload, 389 in code_switch_random_inline and 2,301 in code_switch_fragment_inline (limit 64). The Verification document (Section 5.1) reports this start-up staging as a figure beside the change, not as its cost, and the code_switch_field and code_switch_code tests, which follow that rule, count 0 at every change. Each of the five tests holds its listed wait to a pinned ceiling (its figure plus 3 to 4%) and checks every other change against 64. The decoder core, fed at the former's rate, counts 29 for the same change (dec_core_code_switch_long). Staging both frames side by side, or reading the input later, would only start the count later, and the array would take its edges no sooner (Design Review R29); a trial that read the last LLRs of each Offload input late passed the count (26) while the first frame's first edge came 203 cycles later. A second former with its own input stream was not designed. This is the second attempt at the stricter count, and the five tests are known failures. |
+| A next frame whose channel pages do not fit beside a pair that fits | When two decoding frames leave fewer free pages than the next frame's channel group, the next frame stages only after one of them ends, although it fits beside the other (Design Review R25). code_switch_random_inline shows it behind two 16-page frames: 479 idle cycles for a 3-page frame, a known failure with a pinned ceiling of 495. In code_switch_code_* a stream of N = 682 frames with weight-4 columns at n_m = 16 makes the fourth frame wait 362 (Inline) and 116 (Offload) cycles with a slot empty, behind two frames and a staged channel group that hold 31 of the 32 pages; the wait falls ahead of the change and is reported beside it. |
+| The former's staging rate bounds code changes after short frames | A change from the test code to GF(256) N = 512 counts 0 when the test-code frames run 3 or more iterations (code_switch_field_*), but 500 idle cycles at the Inline top when they run 2 (a run of code_switch_field_inline with --iters 2, not in make test): the GF(256) frame's staging takes longer than the two test-code frames ahead of it decode, so it takes its slot late. How close the 3-iteration streams come to a miss was not measured. |
 | The next job waits for a frame identifier | Eight frames behind a slow GF(256) frame use every identifier, so the ninth job is accepted only when the first output leaves, while the GF(256) frame issues alone (Design Review R20). In dec_core_eight_frames the ninth job is accepted at cycle 48,896 and the slow frame issues alone from cycle 13,561 to 49,539. The decoder core testbench sends a job's LLRs only after the core accepts the job, so its count of idle cycles with a slot empty does not show this wait. No top-level test runs this case. |
 | A frame in a slot before it is mapped counts as holding the slot | A staged frame takes a free or sealed slot before its C2V pages are mapped, so the code-change count stops at slot entry even though its first layer waits for pages. For pairs of at most 32 pages the wait is the 13 cycles of the allocator; above 32 pages it lasts until the other frame ends (dec_core_large_pair_wait: a 12-page frame waits in its slot beside the 27-page frame while the array idles 36,429 cycles, 78 of them counted). |
 | Frame pairs above 32 pages cannot overlap | Design review R14; the second frame stages once its channel pages are free and issues only after the first frame has returned its pages (dec_core_large_pair_wait: a 16-page frame behind the 27-page frame waits 32,647 cycles to stage). |
