@@ -151,10 +151,14 @@ module spb_ring_cq
   // the ring's current size.
   //
   // A failed write can still have reached memory, with those after it, and
-  // software that follows the phase may have moved CQ_HEAD past them. issued
+  // software that follows the phase may have moved CQ_HEAD past them. tried
   // counts the indices from the tail written at least once, and their
-  // rewrites skip the full check so the ring cannot stall at CQ_HEAD - 1. A
-  // new base or size brings the count back to the writes in flight.
+  // rewrites skip the full check so the ring cannot stall at CQ_HEAD - 1.
+  //
+  // Until the writes in flight at a new base or size are all in (moved_q),
+  // the count follows them, so failed and dropped responses also take it
+  // down and it ends at zero. Those writes went to the old base, and no index
+  // under the new base or size has been written yet.
   localparam int REC_DEPTH = 4;
   localparam int RW = $clog2(REC_DEPTH);
 
@@ -166,6 +170,7 @@ module spb_ring_cq
   rcount_t [NUM_RINGS-1:0] flight_q;
   rcount_t [NUM_RINGS-1:0] drop_q;
   rcount_t [NUM_RINGS-1:0] tried_q;
+  logic    [NUM_RINGS-1:0] moved_q;
   logic    [NUM_RINGS-1:0] rewrite;
   logic    [NUM_RINGS-1:0] drain_q;
   qptr_t   [NUM_RINGS-1:0] issue_ptr_q;
@@ -333,24 +338,28 @@ module spb_ring_cq
       phase_q       <= '1;
       flight_q      <= '0;
       drop_q        <= '0;
-      tried_q      <= '0;
+      tried_q       <= '0;
+      moved_q       <= '0;
       drain_q       <= '0;
       issue_ptr_q   <= '0;
       issue_idx_q   <= '0;
       issue_phase_q <= '1;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        logic issue_here;
-        logic done_here;
-        logic pop_here;
-        issue_here = issue && pick == ring_t'(unsigned'(r));
-        done_here  = rec_done && rsp_ring == ring_t'(unsigned'(r));
-        pop_here   = done_here && !rsp_drop && !rec_err;
+        logic    issue_here;
+        logic    done_here;
+        logic    pop_here;
+        rcount_t flight_next;
+        issue_here  = issue && pick == ring_t'(unsigned'(r));
+        done_here   = rec_done && rsp_ring == ring_t'(unsigned'(r));
+        pop_here    = done_here && !rsp_drop && !rec_err;
+        flight_next = flight_q[r] + rcount_t'(issue_here) - rcount_t'(done_here);
 
-        flight_q[r] <= flight_q[r] + rcount_t'(issue_here) - rcount_t'(done_here);
+        flight_q[r] <= flight_next;
 
-        if (cq_moved[r]) begin
-          tried_q[r] <= flight_q[r] + rcount_t'(issue_here) - rcount_t'(done_here);
+        if (cq_moved[r] || moved_q[r]) begin
+          moved_q[r] <= flight_next != '0;
+          tried_q[r] <= flight_next;
         end else if ((issue_here && !rewrite[r]) || pop_here) begin
           tried_q[r] <= tried_q[r] + rcount_t'(issue_here && !rewrite[r]) - rcount_t'(pop_here);
         end

@@ -130,6 +130,7 @@ struct Job {
   bool result_made = false;
   spb::Completion cpl;
   bool record_seen = false;
+  bool read_by_sw = false;
 };
 
 std::vector<Job> jobs;
@@ -175,6 +176,8 @@ struct Ring {
   bool error_set = false;
   bool clear_queued = false;
   int beyond_tail = 0;          // records consumed beyond CQ_TAIL at the restart
+  bool read_hold = false;       // software reads no record for a while
+  std::map<int, int> unread_at; // index to the job whose record is there and unread
 
   int submit_limit = -1;
   int submitted_total = 0;
@@ -302,8 +305,10 @@ int main(int argc, char** argv) {
   const int err_ring = 2;
   const int resize_ring = 3;
   const bool landing = mode == "cplland" || mode == "cplfour";
-  if (landing) rings[err_ring].follow = true;
+  const bool four = mode == "cplfour" || mode == "cqmove";
+  if (landing || mode == "cqmove") rings[err_ring].follow = true;
   if (mode == "cplfour") rings[err_ring].cq_log2 = 4;
+  if (mode == "cqmove") rings[err_ring].cq_log2 = 3;
   if (mode == "resize") {
     rings[resize_ring].cq_log2 = 3;
     rings[resize_ring].submit_limit = 7;
@@ -319,7 +324,7 @@ int main(int argc, char** argv) {
   int index = 0;
   std::vector<int> next_must_be_new(16, 0);
   for (int r = 0; r < kRings; ++r) {
-    const int count = mode == "arb" ? 12 : mode == "cplfour" && r != err_ring ? 0 : options.jobs;
+    const int count = mode == "arb" ? 12 : four && r != err_ring ? 0 : options.jobs;
     for (int i = 0; i < count; ++i) {
       Job j;
       j.index = index++;
@@ -483,6 +488,20 @@ int main(int argc, char** argv) {
   // ends the drop (Interface Specification, Section 4.4).
   int dropped_records = 0;
   int landed_failures = 0;
+
+  // Software that follows the phase must find every record it has not read
+  // yet where it landed
+  auto note_landed = [&](int r, int index_at, const Job& j) {
+    Ring& g = rings[r];
+    if (!g.follow) return;
+    auto it = g.unread_at.find(index_at);
+    if (it != g.unread_at.end() && it->second != j.index)
+      tb::fail(test_name, "ring " + std::to_string(r) + " record of job " + std::to_string(j.index) + " written at index " +
+                              std::to_string(index_at) + " over that of job " + std::to_string(it->second) +
+                              ", which software has not read");
+    if (!j.read_by_sw) g.unread_at[index_at] = j.index;
+  };
+
   mem.on_write = [&](uint64_t addr, int beats, bool err) {
     if (addr >= kHarqRegion && addr < kHarqRegion + 16 * 0x2000) {
       const int owner = last_on_proc[size_t((addr - kHarqRegion) / 0x2000)];
@@ -508,7 +527,11 @@ int main(int argc, char** argv) {
       if (offset > 3) tb::fail(test_name, "more than three record responses dropped after a failed write");
       if (size_t(offset) >= g.waiting.size()) tb::fail(test_name, "dropped record with no job waiting");
       const int phase = g.drop_from + offset >= cq_size(g) ? g.phase ^ 1 : g.phase;
-      if (landed) check_record(r, jobs[size_t(g.waiting[size_t(offset)])], addr, phase, "record beyond CQ_TAIL");
+      if (landed) {
+        const Job& dj = jobs[size_t(g.waiting[size_t(offset)])];
+        note_landed(r, index_at, dj);
+        check_record(r, dj, addr, phase, "record beyond CQ_TAIL");
+      }
       ++dropped_records;
       quiet = 0;
       return;
@@ -523,7 +546,10 @@ int main(int argc, char** argv) {
     }
     if (g.waiting.empty()) tb::fail(test_name, "record with no job waiting on ring " + std::to_string(r));
     Job& j = jobs[size_t(g.waiting.front())];
-    if (landed) check_record(r, j, addr, g.phase, "record");
+    if (landed) {
+      note_landed(r, index_at, j);
+      check_record(r, j, addr, g.phase, "record");
+    }
     if (err) {
       ++cpl_errors;
       if (landed) ++landed_failures;
@@ -600,11 +626,14 @@ int main(int argc, char** argv) {
     // the phase it expects, at or beyond CQ_TAIL
     for (int r = 0; r < kRings; ++r) {
       Ring& g = rings[r];
-      if (!g.follow) continue;
+      if (!g.follow || g.read_hold) continue;
       const uint64_t at = g.cq_base + uint64_t(g.sw_head) * 16;
       if ((mem.peek(at + 12) & 1) != g.sw_phase) continue;
       if (g.unread.empty()) tb::fail(test_name, "ring " + std::to_string(r) + " record read with no job outstanding");
-      check_record(r, jobs[size_t(g.unread.front())], at, g.sw_phase, "record read by software");
+      Job& rj = jobs[size_t(g.unread.front())];
+      check_record(r, rj, at, g.sw_phase, "record read by software");
+      rj.read_by_sw = true;
+      g.unread_at.erase(g.sw_head);
       g.unread.pop_front();
       g.sw_head = (g.sw_head + 1) % cq_size(g);
       if (g.sw_head == 0) g.sw_phase ^= 1;
@@ -614,10 +643,11 @@ int main(int argc, char** argv) {
 
     // Four records in flight at the failed write: jobs held with the ring
     // disabled, then all records issued while responses are held back
-    if (mode == "cplfour") {
+    if (four) {
       Ring& g = rings[err_ring];
       if (four_state == 0) {
         g.submit_limit = 8;
+        g.read_hold = mode == "cqmove";
         hold_results = true;
         four_state = 1;
         four_since = now;
@@ -633,8 +663,10 @@ int main(int argc, char** argv) {
         for (int idx : g.waiting) settled = settled && jobs[size_t(idx)].result_made;
         if (!settled) four_since = now;
         if (now - four_since > 300) {
-          if (g.waiting.size() < 4)
-            tb::fail(test_name, "testbench: " + std::to_string(g.waiting.size()) + " records held, four needed");
+          const size_t need = mode == "cqmove" ? 8 : 4;
+          if (g.waiting.size() < need)
+            tb::fail(test_name, "testbench: " + std::to_string(g.waiting.size()) + " records held, " +
+                                    std::to_string(need) + " needed");
           mem.rules.push_back({true, g.cq_base, g.cq_base + 0x10000, 1,
                                options.land == 2 ? decltype(mem)::BAD_BID : decltype(mem)::SLVERR_LANDS});
           mem.hold_b = true;
@@ -644,12 +676,56 @@ int main(int argc, char** argv) {
         }
       } else if (four_state == 4) {
         if (mem.responses_owed(g.cq_base, g.cq_base + 0x10000) == 4) {
-          mem.hold_b = false;
-          g.submit_limit = -1;
-          four_state = 5;
+          if (mode == "cplfour") {
+            mem.hold_b = false;
+            g.submit_limit = -1;
+            four_state = 5;
+          } else {
+            reg_write(err_ring, CTRL, uint32_t(g.prio) << 1);
+            reg_ops.push_back(RegOp{true, ring_addr(err_ring, CQ_SIZE), 2u, 0, [&](uint32_t) { four_state = 7; }});
+            four_state = 6;
+          }
         } else if (now - four_since > 20000) {
           tb::fail(test_name, "four record writes of the ring never in flight at once");
         }
+      }
+
+      // A resize while the four writes are held, the first of them failing.
+      // Software then rewrites its record area without reading it, restarts
+      // the ring and reads nothing for a while. Index 3 of the 4-entry ring
+      // must wait for CQ_HEAD, since the rewrites at the new size skip no check
+      // (Interface Specification, Section 4.4).
+      if (four_state == 7) {
+        g.cq_log2 = 2;
+        mem.hold_b = false;
+        four_state = 8;
+      } else if (four_state == 8 && g.error_set && reg_ops.empty() &&
+                 mem.responses_owed(g.cq_base, g.cq_base + 0x10000) == 0) {
+        if (dropped_records != 3 || g.records != 0)
+          tb::fail(test_name, "testbench: " + std::to_string(dropped_records) + " responses dropped and " +
+                                  std::to_string(g.records) + " records written before the restart, expected 3 and 0");
+        for (int i = 0; i < cq_size(g); ++i) {
+          std::vector<uint8_t> blank(16, 0);
+          blank[12] = uint8_t(g.sw_phase ^ 1);
+          mem.poke(g.cq_base + uint64_t(i) * 16, blank);
+        }
+        g.unread_at.clear();
+        reg_write(err_ring, CQ_HEAD, uint32_t(g.sw_head));
+        reg_ops.push_back(RegOp{true, ring_addr(err_ring, STATUS), 2u, 0, [&](uint32_t) {
+                                  rings[err_ring].error_set = false;
+                                  cpl_error_cleared = true;
+                                }});
+        reg_ops.push_back(RegOp{true, ring_addr(err_ring, CTRL), 1u | uint32_t(g.prio) << 1, 0,
+                                [&](uint32_t) { four_state = 10; four_since = bench.cycle(); }});
+        four_state = 9;
+      } else if (four_state == 10 && now - four_since > 2000 &&
+                 mem.responses_owed(g.cq_base, g.cq_base + 0x10000) == 0) {
+        if (g.records != 3)
+          tb::fail(test_name, "ring " + std::to_string(err_ring) + " wrote " + std::to_string(g.records) +
+                                  " records after the restart with CQ_HEAD = CQ_TAIL = 0 in a 4-entry ring, expected 3");
+        g.read_hold = false;
+        g.submit_limit = -1;
+        four_state = 11;
       }
     }
 
@@ -935,7 +1011,7 @@ int main(int argc, char** argv) {
       g.submitted.pop_front();
       g.waiting.push_back(j.index);
       if (g.follow) g.unread.push_back(j.index);
-      if (mode == "cplfour" && four_state == 1) four_since = now;
+      if (four && four_state == 1) four_since = now;
       held_max[j.ring] = std::max(held_max[j.ring], int(g.waiting.size()));
       if (int(g.waiting.size()) > kRingJobs) tb::fail(test_name, "ring holds more than 16 jobs");
       const Slot& s = slots[j.slot];
@@ -1260,6 +1336,9 @@ int main(int argc, char** argv) {
       tb::fail(test_name, std::to_string(g.beyond_tail) + " records read beyond CQ_TAIL and " +
                               std::to_string(dropped_records) + " responses dropped, expected 4 and 3");
   }
+  if (mode == "cqmove" && (cpl_errors != 1 || landed_failures != 1 || four_state != 11))
+    tb::fail(test_name, std::to_string(cpl_errors) + " completion write errors, " + std::to_string(landed_failures) +
+                            " landed, expected one that landed and a restart after the resize");
   if (mode == "resize" && resize_state != 2) tb::fail(test_name, "the resizes did not run");
   if (mode == "full" && held_max[full_ring] != kRingJobs) tb::fail(test_name, "full ring did not reach 16 held jobs");
 
