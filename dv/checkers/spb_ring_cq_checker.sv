@@ -28,11 +28,12 @@ module spb_ring_cq_checker
   input logic     [   RING_W-1:0]                                 rec_ring,
   input logic                                                     rec_start,
   input logic     [   RING_W-1:0]                                 rec_pick,
-  input logic     [NUM_RINGS-1:0][              2:0]              flight_q,
-  input logic     [NUM_RINGS-1:0][              2:0]              tried_q,
-  input logic     [NUM_RINGS-1:0][RING_LOG2_MAX-1:0]              cq_tail_q,
+  input logic     [NUM_RINGS-1:0][       AXI_AW-5:0]              cq_line,
   input logic     [NUM_RINGS-1:0][RING_LOG2_MAX-1:0]              cq_mask,
-  input logic                                                     rewrite_full
+  input logic     [NUM_RINGS-1:0][RING_LOG2_MAX-1:0]              cq_head,
+  input logic     [NUM_RINGS-1:0][RING_LOG2_MAX-1:0]              cq_tail,
+  input logic     [NUM_RINGS-1:0]                                 cq_moved,
+  input logic     [   AXI_AW-1:0]                                 rec_cmd_addr
 );
 
   localparam int DEPTH = 1 << QW;
@@ -113,15 +114,57 @@ module spb_ring_cq_checker
   assert property (@(posedge clk) disable iff (!rst_n) rec_start |-> !cq_stopped[rec_pick]);
 
   // ---------------------------------------------------------------------------
-  // Rewrites after a failed write, tail in range
+  // Completion ring room
   // ---------------------------------------------------------------------------
-  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_tried
-    a_tried_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) flight_q[r] <= tried_q[r] && int'(tried_q[r]) <= 4);
+  // A record goes to the index before CQ_HEAD only as the rewrite of an index
+  // written since the last base or size write and not yet passed by CQ_TAIL.
+  // The index comes from the command address, checked against CQ_HEAD as it
+  // was at the issue. written_q marks those indices per ring.
+  localparam int INDICES = 1 << RING_LOG2_MAX;
 
-    a_tail_reduced :
-    assert property (@(posedge clk) disable iff (!rst_n) $stable(cq_mask[r]) |-> (cq_tail_q[r] & ~cq_mask[r]) == '0);
+  typedef logic [RING_LOG2_MAX-1:0] index_t;
+
+  logic [NUM_RINGS-1:0][INDICES-1:0] written_q;
+  logic                              check_q;
+  logic [   RING_W-1:0]              issue_ring_q;
+  index_t                            issue_head_q;
+  index_t                            issue_mask_q;
+  index_t                            issue_index;
+  logic                              issue_full;
+
+  always_ff @(posedge clk) begin
+    if (rec_start) begin
+      issue_ring_q <= rec_pick;
+      issue_head_q <= cq_head[rec_pick] & cq_mask[rec_pick];
+      issue_mask_q <= cq_mask[rec_pick];
+    end
   end
+
+  assign issue_index = index_t'(rec_cmd_addr[AXI_AW-1:4] - cq_line[issue_ring_q]) & issue_mask_q;
+  assign issue_full  = ((issue_index + index_t'(1)) & issue_mask_q) == issue_head_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      check_q   <= 1'b0;
+    end else begin
+      check_q <= rec_start;
+      if (rec_written) begin
+        written_q[rec_ring][cq_tail[rec_ring]] <= 1'b0;
+      end
+      if (check_q) begin
+        written_q[issue_ring_q][issue_index] <= 1'b1;
+      end
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (cq_moved[r]) begin
+          written_q[r] <= '0;
+        end
+      end
+    end
+  end
+
+  a_cq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) check_q && issue_full |-> written_q[issue_ring_q][issue_index]);
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -142,6 +185,6 @@ module spb_ring_cq_checker
   cover property (@(posedge clk) disable iff (!rst_n) |cq_stopped);
 
   c_rewrite_full :
-  cover property (@(posedge clk) disable iff (!rst_n) rewrite_full);
+  cover property (@(posedge clk) disable iff (!rst_n) check_q && issue_full && written_q[issue_ring_q][issue_index]);
 
 endmodule

@@ -26,9 +26,10 @@ bind spb_ring_cq spb_ring_cq_checker #(
   .rec_ring    (rec_ring),
   .rec_start   (issue),
   .rec_pick    (pick),
-  .flight_q    (flight_q),
-  .tried_q     (tried_q),
-  .cq_tail_q   (cq_tail_q),
+  .cq_line     (cq_line),
   .cq_mask     (cq_mask),
-  .rewrite_full(issue && rewrite[pick] && ((next_idx[pick] + 1'b1) & cq_mask[pick]) == (cq_head[pick] & cq_mask[pick]))
+  .cq_head     (cq_head),
+  .cq_tail     (cq_tail),
+  .cq_moved    (cq_moved),
+  .rec_cmd_addr(rec_cmd_addr)
 );
