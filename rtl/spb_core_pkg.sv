@@ -43,6 +43,17 @@ package spb_core_pkg;
     logic [MSG_AW-1:0]       chan_base;     // word of channel message 0 in the frame
   } spb_frame_info_t;
 
+  // Life of a frame. The C2V group is served from the stage grant on, beside
+  // the former, and its mapped mark is kept apart.
+  typedef enum logic [2:0] {
+    FRAME_FREE      = 3'd0,
+    FRAME_CHAN_WAIT = 3'd1,
+    FRAME_FORMING   = 3'd2,
+    FRAME_STAGED    = 3'd3,
+    FRAME_DECODE    = 3'd4,
+    FRAME_DONE      = 3'd5
+  } frame_state_e;
+
   // ---------------------------------------------------------------------------
   // Edge from the edge fetch, siblings in link order
   // ---------------------------------------------------------------------------

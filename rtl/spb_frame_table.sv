@@ -91,17 +91,6 @@ module spb_frame_table
   localparam logic [MSG_AW:0] PAGE_ROUND = (MSG_AW + 1)'(MSG_PAGE_WORDS - 1);
   localparam int PAGE_SHIFT = $clog2(MSG_PAGE_WORDS);
 
-  // Life of a frame. The C2V group is served from the stage grant on, beside
-  // the former, and its mapped mark is kept apart (mapped_q).
-  typedef enum logic [2:0] {
-    FRAME_FREE      = 3'd0,
-    FRAME_CHAN_WAIT = 3'd1,
-    FRAME_FORMING   = 3'd2,
-    FRAME_STAGED    = 3'd3,
-    FRAME_DECODE    = 3'd4,
-    FRAME_DONE      = 3'd5
-  } frame_state_e;
-
   // ---------------------------------------------------------------------------
   // Frame entries
   // ---------------------------------------------------------------------------

@@ -51,20 +51,20 @@ module spb_page_alloc
   // ---------------------------------------------------------------------------
   // Free-page map and owners
   // ---------------------------------------------------------------------------
-  page_map_t                         free_map_q;
+  page_map_t                                 free_map_q;
   logic      [NUM_PAGES-1:0][FRAME_BITS-1:0] owner_q;
-  logic                              release_valid_q;
-  logic      [FRAME_BITS-1:0]           release_frame_q;
-  page_map_t                         release_mask;
-  page_map_t                         take_mask;
-  page_map_t                         take_pick;
-  logic      [PAGE_BITS-1:0]        take_page;
-  logic                              take;
-  logic      [COUNT_BITS-1:0]        taken_q;
-  logic                              map_valid_q;
-  logic      [FRAME_BITS-1:0]           map_frame_q;
-  logic      [PAGE_BITS-1:0]        map_index_q;
-  logic      [PAGE_BITS-1:0]        map_page_q;
+  logic                                      release_valid_q;
+  logic      [FRAME_BITS-1:0]                release_frame_q;
+  page_map_t                                 release_mask;
+  page_map_t                                 take_mask;
+  page_map_t                                 take_pick;
+  logic      [PAGE_BITS-1:0]                 take_page;
+  logic                                      take;
+  logic      [COUNT_BITS-1:0]                taken_q;
+  logic                                      map_valid_q;
+  logic      [FRAME_BITS-1:0]                map_frame_q;
+  logic      [PAGE_BITS-1:0]                 map_index_q;
+  logic      [PAGE_BITS-1:0]                 map_page_q;
 
   // Every held page of the finishing frame, compared in parallel
   always_comb begin
@@ -80,20 +80,20 @@ module spb_page_alloc
   // C2V group from page 0 to req_first - 1. The C2V group is served from the
   // stage grant on, and the next channel group waits until it is mapped or
   // dropped, so that at most one frame holds part of a group.
-  group_e                group_q;
-  logic                  group_c2v;
-  logic [  FRAME_BITS-1:0]  c2v_frame_q;
-  logic [COUNT_BITS-1:0] c2v_pages_q;
-  logic [COUNT_BITS-1:0] chan_pages;
-  logic [COUNT_BITS-1:0] group_pages;
-  logic [   FRAME_BITS-1:0] group_frame;
-  logic [PAGE_BITS-1:0] group_base;
-  logic                  group_valid;
-  logic                  group_full;
-  logic                  c2v_done;
-  logic                  c2v_end;
-  logic                  c2v_start;
-  logic                  c2v_empty;
+  group_e                   group_q;
+  logic                     group_c2v;
+  logic   [FRAME_BITS-1:0]  c2v_frame_q;
+  logic   [COUNT_BITS-1:0]  c2v_pages_q;
+  logic   [COUNT_BITS-1:0]  chan_pages;
+  logic   [COUNT_BITS-1:0]  group_pages;
+  logic   [FRAME_BITS-1:0]  group_frame;
+  logic   [PAGE_BITS-1:0]   group_base;
+  logic                     group_valid;
+  logic                     group_full;
+  logic                     c2v_done;
+  logic                     c2v_end;
+  logic                     c2v_start;
+  logic                     c2v_empty;
 
   assign group_c2v   = (group_q == GROUP_C2V);
   assign chan_pages  = req_pages - COUNT_BITS'(req_first);

@@ -2,8 +2,10 @@
 // spb_page_return.sv : page return of finished frames
 // =============================================================================
 
-module spb_page_return #(
-  parameter int FRAMES     = 8,
+module spb_page_return
+  import spb_pkg::*;
+#(
+  parameter int FRAMES     = NUM_FRAMES,
   parameter int FRAME_BITS = $clog2(FRAMES)
 ) (
   input logic clk,

@@ -6,34 +6,30 @@ module spb_frame_table_checker
   import spb_pkg::*;
   import spb_core_pkg::*;
 (
-  input logic                                  clk,
-  input logic                                  rst_n,
-  input logic                                  job_fire,
-  input logic                                  job_frame,
-  input logic [      FRAME_W-1:0]              free_frame,
-  input logic [   NUM_FRAMES-1:0][        2:0] state_q,
-  input logic [   NUM_FRAMES-1:0]              mapped_q,
-  input logic [   NUM_FRAMES-1:0]              aborted_q,
-  input logic                                  page_free_valid,
-  input logic [      FRAME_W-1:0]              page_free_frame,
-  input logic                                  c2v_busy,
-  input logic [      FRAME_W-1:0]              c2v_frame,
-  input logic                                  map_valid,
-  input logic [      FRAME_W-1:0]              map_frame,
-  input logic [   MSG_PAGE_W-1:0]              map_page,
-  input logic                                  ready_valid,
-  input logic [NUM_DEC_SLOTS-1:0]              slot_busy,
-  input logic [NUM_DEC_SLOTS-1:0]              slot_mapped,
-  input logic [NUM_DEC_SLOTS-1:0]              slot_abort,
-  input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
-  input logic [NUM_DEC_SLOTS-1:0]              slot_done,
-  input logic [NUM_DEC_SLOTS-1:0]              slot_done_old,
-  input logic [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame
+  input logic                                          clk,
+  input logic                                          rst_n,
+  input logic                                          job_fire,
+  input logic                                          job_frame,
+  input logic         [      FRAME_W-1:0]              free_frame,
+  input frame_state_e [   NUM_FRAMES-1:0]              state_q,
+  input logic         [   NUM_FRAMES-1:0]              mapped_q,
+  input logic         [   NUM_FRAMES-1:0]              aborted_q,
+  input logic                                          page_free_valid,
+  input logic         [      FRAME_W-1:0]              page_free_frame,
+  input logic                                          c2v_busy,
+  input logic         [      FRAME_W-1:0]              c2v_frame,
+  input logic                                          map_valid,
+  input logic         [      FRAME_W-1:0]              map_frame,
+  input logic         [   MSG_PAGE_W-1:0]              map_page,
+  input logic                                          ready_valid,
+  input logic         [NUM_DEC_SLOTS-1:0]              slot_busy,
+  input logic         [NUM_DEC_SLOTS-1:0]              slot_mapped,
+  input logic         [NUM_DEC_SLOTS-1:0]              slot_abort,
+  input logic         [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_frame,
+  input logic         [NUM_DEC_SLOTS-1:0]              slot_done,
+  input logic         [NUM_DEC_SLOTS-1:0]              slot_done_old,
+  input logic         [NUM_DEC_SLOTS-1:0][FRAME_W-1:0] slot_old_frame
 );
-
-  // Frame state codes of the frame table
-  localparam logic [2:0] FRAME_DECODE = 3'd4;
-  localparam logic [2:0] FRAME_DONE = 3'd5;
 
   // An aborted frame in a slot stops issuing, lets its layers in flight retire
   // and leaves the slot, mapped or not. The largest layer takes at most 700

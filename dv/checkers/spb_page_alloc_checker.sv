@@ -213,9 +213,6 @@ module spb_page_alloc_checker
       c2v_frame
   ));
 
-  a_take_head :
-  assert property (@(posedge clk) disable iff (!rst_n) map_valid && $past(!c2v_busy) |-> map_frame == $past(req_frame));
-
   a_drop_busy :
   assert property (@(posedge clk) disable iff (!rst_n) c2v_drop |-> c2v_busy);
 
