@@ -176,7 +176,9 @@ module fv_ring_cq_progress
   // ---------------------------------------------------------------------------
   // A ring owes a record while its oldest job is complete and not written,
   // and is eligible while it runs and its completion ring has room at
-  // CQ_TAIL. A cycle counts when the write port takes the command and the
+  // CQ_TAIL, or CQ_TAIL is an index written since the last base or size
+  // write, which software may have read ahead of the write response (marked
+  // in the room checker). A cycle counts when the write port takes the command and the
   // beat offered and returns a response if one is owed. The count starts
   // again when the ring is not eligible, and when a record of the ring is
   // written or its write fails.
@@ -196,7 +198,7 @@ module fv_ring_cq_progress
       done_count[r] = in_queue_q[r] - open_q[r];
       owing[r]      = done_count[r] != '0;
       cq_room[r]    = ((cq_tail[r] + 1'b1) & cq_mask[r]) != (cq_head[r] & cq_mask[r]);
-      eligible[r]   = !cq_stopped[r] && cq_room[r];
+      eligible[r]   = !cq_stopped[r] && (cq_room[r] || u_dut.u_ring_cq_room.marked_q[r] != '0);
       bounded[r]    = !owing[r] || int'(waited_q[r]) < BOUND;
     end
   end
@@ -331,20 +333,25 @@ module fv_ring_cq_progress
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
-  // A record waits PEAK counted cycles, and a write of another ring fails
-  // while a record waits
+  // A record waits PEAK counted cycles, a write of another ring fails while
+  // a record waits, and a waiting record is written while CQ_HEAD leaves no
+  // room at CQ_TAIL
   logic [NUM_RINGS-1:0] peak;
   logic [NUM_RINGS-1:0] passed;
+  logic [NUM_RINGS-1:0] no_room_written;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      peak[r]   = owing[r] && eligible[r] && int'(waited_q[r]) == PEAK;
-      passed[r] = owing[r] && eligible[r] && waited_q[r] != '0 && rec_failed && !fail_hit[r];
+      peak[r]            = owing[r] && eligible[r] && int'(waited_q[r]) == PEAK;
+      passed[r]          = owing[r] && eligible[r] && waited_q[r] != '0 && rec_failed && !fail_hit[r];
+      no_room_written[r] = owing[r] && eligible[r] && !cq_room[r] && waited_q[r] != '0 && pop_hit[r];
     end
   end
 
   c_wait_peak: cover property (@(posedge clk) rst_n && peak != '0);
 
   c_fail_passed: cover property (@(posedge clk) rst_n && passed != '0);
+
+  c_no_room_written: cover property (@(posedge clk) rst_n && no_room_written != '0);
 
 endmodule

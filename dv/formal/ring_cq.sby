@@ -7,8 +7,14 @@
 # fail, and the command, beats and responses stall at will. A ring whose
 # oldest record is complete has it written within BOUND = 26 counted cycles
 # (the port takes what is offered and returns an owed response) while the
-# ring runs with room at CQ_TAIL, restarting after its own failed write.
-# prog_cover reaches a wait of PEAK = 16 counted cycles.
+# ring runs with room at CQ_TAIL or with CQ_TAIL at an index written since
+# the last base or size write, restarting after its own failed write.
+# prog_cover reaches a wait of PEAK = 16 counted cycles and the write of a
+# waiting record while CQ_HEAD leaves no room at CQ_TAIL.
+#
+# prove and progress take the register rules of fv_ring_cq_room: base and
+# size writes only while the ring is stopped, and completion rings of 4 to
+# 4096 entries. The 2-entry ring is not covered by these proofs.
 
 [tasks]
 prove
@@ -33,10 +39,10 @@ progress: smtbmc bitwuzla
 prog_cover: smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL --top fv_ring_cq spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq.sv
-cover: read_slang -D FORMAL --top fv_ring_cq spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq.sv
-progress: read_slang -D FORMAL --top fv_ring_cq_progress spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq_progress.sv
-prog_cover: read_slang -D FORMAL --top fv_ring_cq_progress spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq_progress.sv
+prove: read_slang -D FORMAL --top fv_ring_cq spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq_room.sv fv_ring_cq.sv
+cover: read_slang -D FORMAL --top fv_ring_cq spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq_room.sv fv_ring_cq.sv
+progress: read_slang -D FORMAL --top fv_ring_cq_progress spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq_room.sv fv_ring_cq_progress.sv
+prog_cover: read_slang -D FORMAL --top fv_ring_cq_progress spb_pkg.sv spb_ring_cq.sv fv_ring_cq_lemmas.sv fv_ring_cq_room.sv fv_ring_cq_progress.sv
 prove: prep -top fv_ring_cq
 cover: prep -top fv_ring_cq
 progress: prep -top fv_ring_cq_progress
@@ -46,5 +52,6 @@ prog_cover: prep -top fv_ring_cq_progress
 ../../rtl/spb_pkg.sv
 ../../rtl/spb_ring_cq.sv
 fv_ring_cq_lemmas.sv
+fv_ring_cq_room.sv
 fv_ring_cq.sv
 fv_ring_cq_progress.sv
