@@ -531,7 +531,9 @@ already read, and it reaches memory before any later record of the ring, so soft
 that follows the phase sees each completion exactly once. The rewrites of the indices
 that were written before the error are not held by the full check, because software may
 already have moved CQ_HEAD past them. A write to CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE ends
-this, and every later index of the ring is checked against CQ_HEAD again.
+this, and every later index of the ring is checked against CQ_HEAD again. This includes
+the rewrites of records whose writes were in flight at the base or size write and failed
+or were dropped.
 
 The descriptor whose fetch got the error response is not consumed: SQ_HEAD keeps its
 index, and the descriptor is fetched again when the ring restarts. A fetch that is under

@@ -793,12 +793,18 @@ dropped, and the ring issues again from its head once they are in. A ring that i
 with writes in flight also waits for them before its next record, so the next record
 takes its index from CQ_TAIL under the size programmed at that time.
 
-Each ring also counts the indices from CQ_TAIL that have been issued at least once.
-After a failed write that count stays above the writes in flight, and the rewrites of
-those indices skip the full check against CQ_HEAD, because software may already have
-consumed them. A write to CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE sets the count back to the
-writes in flight. The CQ_TAIL register drops the bits above a smaller size in the cycle
-after the size changes, and the read path masks it in that cycle.
+A record goes to the index before CQ_HEAD only as the rewrite of an index written since
+the last write to CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE and not yet passed by CQ_TAIL.
+Software that follows the phase may have read such a record and moved CQ_HEAD past it,
+and holding the rewrite would stall the ring at CQ_HEAD - 1. Each ring counts these
+indices from CQ_TAIL (``tried_q``). A write to a new index adds one and an OKAY response
+removes one, so after a failed write the count stays above the writes in flight and
+their rewrites skip the full check. A base or size write leaves no such index, but
+writes issued before it can still be in flight to the old base. Until they have all
+returned (``moved_q``), the count follows the writes in flight whatever their responses
+are, so it is zero when the first record goes to the new base or size. The CQ_TAIL
+register drops the bits above a smaller size in the cycle after the size changes, and
+the read path masks it in that cycle.
 
 The descriptor fetcher registers the ring it picks and forms the read address in the
 next cycle, so the address add is off the path from the enable input through the

@@ -219,7 +219,7 @@ The unit requirements of the statement of work are listed below.
      - Interface Specification, Sections 4.2 and 4.3
      - rings_priority_offload, ring_arbitration, ring_full_cq, ring_cpl_error,
        ring_cpl_error_landed, ring_cpl_error_bid, ring_cpl_error_four, ring_cq_resize,
-       rings_cq_full_offload
+       ring_cq_move_failed, rings_cq_full_offload
      - passes
    * - Burst header parser with backpressure
      - Interface Specification, Section 5.1
@@ -544,6 +544,14 @@ follows.
        non-zero BID), ring_cpl_error_four (four records), each with software that
        follows the phase, and cpl_error_phase_offload at the top (below)
      - passes
+   * - CQ_SIZE write with record writes in flight, the first of them failing
+     - ring_cq_move_failed (an 8-entry ring resized to 4 entries with four writes held
+       at indices 0 to 3; after the restart with CQ_HEAD = CQ_TAIL = 0, index 3 waits
+       for CQ_HEAD). The ring_fe software model fails any record that lands over one it
+       has not read. a_cq_room in the ring checker and fv_cq_room in ring_cq prove
+       (rings of 4 to 4096 entries) hold the index before CQ_HEAD to rewrites of indices
+       written since the last base or size write
+     - passes
    * - CTRL.ENABLE cleared and a descriptor fetch picked in that cycle
      - status_idle_disable_offload (CTRL.ENABLE cleared at 16 offsets from a failed
        descriptor fetch that hands the fetcher to another ring)
@@ -640,11 +648,13 @@ and the rules assumed are listed below.
      - A ring whose oldest job is complete has its record written within 26 counted
        cycles. prog_cover reaches 16
      - The write port takes the command and the beat offered and returns an owed
-       response. The count starts again while the ring is stopped or has no room at
-       CQ_TAIL, and when a record of the ring is written or its write fails
+       response. The count starts again while the ring is stopped, or has no room at
+       CQ_TAIL and CQ_TAIL is not an index written since the last base or size write,
+       and when a record of the ring is written or its write fails
      - Jobs are accepted only with room in their ring, completions name an open job,
-       and a response follows a record sent. Full sizes: four rings, 16 jobs each,
-       four writes in flight
+       and a response follows a record sent. Base and size are written only while the
+       ring is stopped. Full sizes: four rings, 16 jobs each, four writes in flight,
+       completion rings of 4 to 4096 entries
    * - out_packet progress (k-induction, depth 3)
      - The last beat of a packet leaves within D + 1 counted cycles of its result,
        for D data beats. prog_cover reaches the bound with 32 data beats
