@@ -145,7 +145,7 @@ The findings and their status are listed below.
      - Two frames that fit together leave fewer free pages than the next frame's channel group, for example a 12-page and a 16-page frame followed by a 16-page frame, or the test code and the 27-page frame followed by a 12-page frame. The next frame stages only after one of the pair finishes, so its staging leaves a slot empty although it fits beside the other frame.
      - target miss
      - Open. A message memory of 40 pages would close it for pairs of up to 32 pages. Until then the case is a listed target miss with its figure.
-     - code_switch_random_inline, where a 3-page frame behind two 16-page frames waits 474 idle cycles with a slot empty (known failure). In dec_core_large_pair_wait the 12-page frame behind the test code and the 27-page frame does not show the case, because the test-code frame ends first and the 12-page frame stages beside the 27-page frame.
+     - code_switch_random_inline, where a 3-page frame behind two 16-page frames waits 479 idle cycles with a slot empty (known failure, held to a pinned ceiling of 495). In dec_core_large_pair_wait the 12-page frame behind the test code and the 27-page frame does not show the case, because the test-code frame ends first and the 12-page frame stages beside the 27-page frame.
    * - R26
      - A staged frame whose C2V pages come from the frame in its slot could no longer take the sealed slot, so its first layer would be fetched and staged only after the sealed frame had retired, returned its pages and the C2V group had been mapped (13 cycles).
      - target miss
@@ -180,18 +180,22 @@ frame has returned its pages.
 The core holds eight frames, and a frame returns its pages when it finishes decoding, so
 finished frames that wait for their outputs behind a long GF(256) frame no longer hold
 back the next job (dec_core_code_switch_long measures 24 idle cycles). The code-change
-tests at the tops count every idle cycle in which a decoding slot is empty while a job
-whose input is in waits (Verification, Section 5). Under that count every change of the
-five tests measures 0 but two kinds. The second job of a sequence stages only after the
+target is measured at the tops as Verification, Section 5.1 states, on streams of at
+least four old-code frames with both slots busy (code_switch_field_* and
+code_switch_code_*), and every change of those tests measures 0. The five older
+code-change tests keep the stricter count of every idle cycle in which a decoding slot is
+empty while a job whose input has been offered waits. Under that count every change of
+the five tests measures 0 but two kinds. The second job of a sequence stages only after the
 first, because one former stages one frame at a time, so its staging runs while slot 1
 is empty (R29, 395 cycles in code_switch_behind_gf256_inline, 412 in
-code_switch_behind_gf256_offload, 526 in code_switch_random_offload, 382 in
-code_switch_random_inline and 2,306 in code_switch_fragment_inline). The decoder core
+code_switch_behind_gf256_offload, 526 in code_switch_random_offload, 389 in
+code_switch_random_inline and 2,301 in code_switch_fragment_inline). The decoder core
 counts 29 cycles for the same change when its LLRs arrive at the former's rate
 (dec_core_code_switch_long), so the difference is the time in which the block holds the
 second job's whole input ahead of the former. A frame whose channel group does not fit
-beside a pair that fits stages only after a frame of the pair ends (R25, 474 cycles in
-code_switch_random_inline). The five tests are known failures with these figures. A
+beside a pair that fits stages only after a frame of the pair ends (R25, 479 cycles in
+code_switch_random_inline). The five tests are known failures with these figures, each
+held to a pinned ceiling. A
 second former, or a message memory of 40 pages for R25, was not designed.
 
 Frames finish out of job order, so the free pages can be split into short runs. A frame
@@ -203,7 +207,7 @@ runs of 16 and 7 when the 16-page frame ends. The test takes the end of each fra
 the copy release at the core's port and counts the idle cycles at the check node array
 from the cycle at which the free total covers the waiting frame to its first layer,
 while fewer than two earlier frames issue layers. It measures 12 cycles (limit 64), and
-code_switch_fragment_inline (make measure), the same case at the Inline top with six
+code_switch_fragment_inline, the same case at the Inline top with six
 iterations of the GF(256) frame, measures 0 for that frame under the count of Verification, Section 5
 (11 under the earlier count). With contiguous page runs, before the page table, the two
 tests measured 2,821 and 2,975 cycles and code_switch_random_offload 1,887.
