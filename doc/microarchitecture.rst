@@ -46,6 +46,24 @@ No    Modules                                     Builds       Function
 ``spb_dec_core`` holds units 5 to 10. ``spb_ram`` and ``spb_ram_1r1w`` wrap every RAM and
 ``spb_rst_sync`` the reset synchronizer.
 
+A unit past 40,000 cells is laid out through its sub-units, and logic between them is
+not laid out. The logic that lay between the sub-units of five such units is held in the
+leaf modules below, each of which is synthesized and laid out as a unit of its own.
+
+==================  ===============================  ========================================
+Module              Instances                        Function
+==================  ===============================  ========================================
+spb_former_collect  spb_sym_former                   Frame start, inverse walk, lane select,
+                                                     message arbiter and queue, done reports
+spb_lane_links      spb_dec_core, one per lane       Frame setting lookups, decision queue
+                                                     handshake, forks
+spb_fb_writeback    spb_fb_unit                      Input take, engine select, write-back,
+                                                     head row addresses
+spb_slot_control    spb_layer_sched, one per slot    Slot state machine, frame lookup, result
+                                                     matching
+spb_ecn_turn        spb_ecn                          Input and output turns, result select
+==================  ===============================  ========================================
+
 2. Decoder Core
 ===============
 
