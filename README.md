@@ -445,8 +445,13 @@ spb_harq_mem, spb_offload_cpl, spb_ring_cq, spb_ring_fe). On this release's RTL,
 pass from the block netlists of make synth (spb_regs, spb_inline_io, spb_offload_io, spb_encoder,
 spb_sym_former, spb_vn_unit, spb_decision, spb_fb_unit, spb_gf_perm, spb_syndrome,
 spb_operand_gather, spb_output, spb_msg_mem). spb_job_router, spb_profile_mgr (and
-spb_ctrl) and spb_layer_sched fail, because a ready follows the request fields while
-no request is made. Both tops pass from their block netlists, with the glue and single
+spb_ctrl) and spb_layer_sched failed there, because a ready followed the request fields
+while no request was made. Each ready now ignores the fields while its valid is low, and
+on the final RTL of this release the four pass from their own synthesis (22,525,
+93,286, 94,876 and 316,546 cells), as do the leaf units of the glue and the frame table
+with its page return (spb_former_collect 12,280, spb_lane_links 991, spb_fb_writeback
+3,923, spb_slot_control 1,450, spb_ecn_turn 1,123, spb_frame_table 11,936 cells). Both
+tops pass from their block netlists, with the glue and single
 blocks started from X and the lane blocks as stand-ins checked alone (Verification,
 Section 7.2).
 
@@ -454,7 +459,7 @@ Section 7.2).
 | --- | --- | --- | --- |
 | spb_inline, lanes as stand-ins | 748,772 | 215 s, 7.2 GB | 151 s, 2.5 GB |
 | spb_offload, lanes as stand-ins | 931,465 | 207 s, 8.9 GB | 145 s, 3.2 GB |
-| spb_layer_sched (block, 4 sub-blocks) | 319,613 | 47 s, 2.7 GB | 53 s (fails: c2v_ready, fdone_ready) |
+| spb_layer_sched (block, 4 sub-blocks, before the ready fix) | 319,613 | 47 s, 2.7 GB | 53 s (failed: c2v_ready, fdone_ready) |
 | spb_fb_unit (block, with check engines) | 315,287 | 65 s, 2.7 GB | 65 s |
 | spb_msg_mem (block) | 209,227 | 27 s, 2.0 GB | 27 s |
 
@@ -600,7 +605,7 @@ with their failure messages and do not fail `make test`.
 | Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops; register to register +1,273). The layout buffers the reset. |
 | Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma), +3.1 ps (spb_dec_hold) and -2.0 ps (spb_former_write, which fails), because the flow repairs hold only to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
-| Netlist simulation of the tops | make netlist_top runs one short test per top (e2e_small64_inline, e2e_small64_offload) without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it. Whether the block libraries start from the harness's random state was not checked. The whole tops were not started from X, because Icarus would need about 42 GB (Inline) and 44 GB (Offload), estimated from the memory per cell of the top checks and not measured. make xcheck starts each top's glue and single blocks from X, with the lane blocks as stand-ins checked alone. spb_job_router (core_job_ready), spb_profile_mgr and spb_ctrl (et_req_ready, et_rsp_valid) and spb_layer_sched (c2v_ready, fdone_ready) fail make xcheck alone, because each ready follows the request fields while no request is made. The tops' control outputs stay known. The held inputs of make xcheck (valids, readies, strobes and register levels, which the Interface Specification requires to be known) stay at zero, and every other input is driven from X. make netlist on spb_harq_ctl fails under random stimulus that releases processes never granted. The control and held port lists of dv/netlist/units.txt are written by hand. |
+| Netlist simulation of the tops | make netlist_top runs one short test per top (e2e_small64_inline, e2e_small64_offload) without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it. Whether the block libraries start from the harness's random state was not checked. The whole tops were not started from X, because Icarus would need about 42 GB (Inline) and 44 GB (Offload), estimated from the memory per cell of the top checks and not measured. make xcheck starts each top's glue and single blocks from X, with the lane blocks as stand-ins checked alone; the tops were not checked that way on the final RTL of this release. The held inputs of make xcheck (valids, readies, strobes and register levels, which the Interface Specification requires to be known) stay at zero, and every other input is driven from X. The control and held port lists of dv/netlist/units.txt are written by hand. |
 | Read data of the RAM wrappers is not held with macros (ram_macros_hold) | The wrappers promise read data only in the cycle after the read (Microarchitecture, Section 4); the register arrays hold it, the macro models do not. Every top-level test runs on the macro models and passes. |
 | VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
