@@ -447,8 +447,9 @@ spb_sym_former, spb_vn_unit, spb_decision, spb_fb_unit, spb_gf_perm, spb_syndrom
 spb_operand_gather, spb_output, spb_msg_mem). spb_job_router, spb_profile_mgr (and
 spb_ctrl) and spb_layer_sched failed there, because a ready followed the request fields
 while no request was made. Each ready now ignores the fields while its valid is low, and
-on the final RTL of this release the four pass from their own synthesis (22,525,
-93,286, 94,876 and 316,546 cells), as do the leaf units of the glue and the frame table
+on the RTL of that fix the four pass from their own synthesis (22,525, 93,286, 94,876
+and 316,546 cells; spb_layer_sched before the frame-table refactor of this release was
+merged beside it), as do the leaf units of the glue and the frame table
 with its page return (spb_former_collect 12,280, spb_lane_links 991, spb_fb_writeback
 3,923, spb_slot_control 1,450, spb_ecn_turn 1,123, spb_frame_table 11,936 cells). Both
 tops pass from their block netlists, with the glue and single
