@@ -125,7 +125,7 @@ The findings and their status are listed below.
      - A frame that holds only its channel pages is aborted by software or by its LLR stream while its C2V pages are requested, or before its channel grant. A release sent for that frame while a page is taken for it leaves the page owned by a finished frame, and six such pages keep the 27-page frame from ever staging. A release valid without a pending frame returns the pages of frame 0.
      - hang
      - The allocator withdraws the C2V group of an aborted frame that holds no slot, or of a frame whose pages are marked for return, and moves to the next frame. The frame table releases a frame's pages only in a cycle in which the allocator is not serving it, and the release valid and the frame it names come from the same masked pending vector. The aborted frame still stages to drain its input and leaves the ready queue without a slot. A frame aborted while it holds a slot keeps its C2V group, because the slot seals only after its staged layer has issued.
-     - dec_core_stage_abort_channel places each abort on an event of the frame: a software abort 21 cycles after its C2V group starts to wait, an abort beat, a software abort in the cycle after its former is done, each while the group waits beside a 16-page and a 12-page frame, then the 27-page frame; and a 27-page frame aborted 21 cycles after it takes a slot unmapped. The test fails when an abort falls outside the C2V wait. dec_core_stage_abort_sweep_a to _d abort a 12-page frame that renews a slot unmapped at every cycle from its slot grant to the cycle after its mapped mark, each on its own run from reset. The frame table checker asserts that no page is given to a frame while another frame holds it, that pages go back only from a finished frame, that a frame in a slot is mapped or has its C2V group in service, and that an aborted frame leaves its slot within 2,048 cycles. page_alloc.sby proves the allocator with the page return at four pages and four frames. The allocator checker asserts that free and owned pages add up to 32, that no page is taken for a frame after its group was dropped and that no release names the frame being served.
+     - dec_core_stage_abort_channel places each abort on an event of the frame: a software abort 21 cycles after its C2V group starts to wait, an abort beat, a software abort in the cycle after its former is done, each while the group waits beside a 16-page and a 12-page frame, then the 27-page frame; and a 27-page frame aborted 21 cycles after it takes a slot unmapped. The test fails when an abort falls outside the C2V wait. dec_core_stage_abort_sweep_a and _b abort a 12-page frame that renews a slot unmapped at every cycle from its slot grant to the cycle after its mapped mark. The frames run once from reset to the grant, where the simulation process forks once per offset; each copy places its abort from the grant event and runs the frames to the end against the model, and the test fails when an offset of the window is not hit. The frame table checker asserts that no page is given to a frame while another frame holds it, that pages go back only from a finished frame, that a frame in a slot is mapped or has its C2V group in service, and that an aborted frame leaves its slot within 2,048 cycles. page_alloc.sby proves the allocator with the page return at four pages and four frames. The allocator checker asserts that free and owned pages add up to 32, that no page is taken for a frame after its group was dropped and that no release names the frame being served.
    * - R22
      - A reset arrives while a frame's channel messages are being written and part of its C2V group is mapped. The page table is not reset, so a frame left mapped or staged after the reset would read stale rows.
      - data corruption

@@ -186,8 +186,9 @@ The invariants of the statement of work and their checks are listed below.
        its slot within 2,048 cycles of the abort
      - Microarchitecture, Section 2.1
      - Frame table checker (a_slot_mapping, a_leave_mapped, a_abort_leave).
-       dec_core_stage_abort_sweep_a to _d abort a frame at every cycle from its slot grant to
-       its mapped mark
+       dec_core_stage_abort_sweep_a and _b abort a frame at every cycle from its slot grant
+       to the cycle after its mapped mark, each offset on a copy of one run forked at the
+       grant
      - passes
    * - Every accepted job completes exactly once, in order per queue, with a status
      - Interface Specification, Sections 4.2 and 5.2
@@ -562,7 +563,7 @@ The corner cases of the statement of work and the reset rules are listed below.
        inside the swept window
    * - A frame that holds only its channel pages is aborted, or the core is reset while
        frames stage and map their pages
-     - dec_core_stage_abort_channel, dec_core_stage_abort_sweep_a to _d,
+     - dec_core_stage_abort_channel, dec_core_stage_abort_sweep_a and _b,
        dec_core_stage_reset
        (decoder core only)
      - partly. The resets fall at five chosen cycles. The aborts are placed on the C2V

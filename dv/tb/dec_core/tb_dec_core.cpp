@@ -19,7 +19,11 @@
 #include <stdexcept>
 #include <string>
 #include <tuple>
+#include <utility>
 #include <vector>
+
+#include <sys/wait.h>
+#include <unistd.h>
 
 #include "Vtb_dec_core.h"
 #include "svdpi.h"
@@ -395,6 +399,8 @@ class Bench {
     std::vector<uint64_t> bit_words;
     std::deque<std::pair<uint64_t, int>>& late_aborts = late_aborts_;
     late_aborts.clear();
+    low_events_.clear();
+    driven_aborts_.clear();
     event_armed_.assign(jobs_.size(), false);
     for (const Job& j : jobs_)
       if (j.spec.abort_cycle != 0) schedule_abort(run_start_ + j.spec.abort_cycle, j.seq);
@@ -475,11 +481,7 @@ class Bench {
 
       // Aborts
       top_->abort_valid = 0;
-      if (!late_aborts.empty() && late_aborts.front().first <= cycle_) {
-        top_->abort_valid = 1;
-        top_->abort_seq = uint16_t(late_aborts.front().second);
-        late_aborts.pop_front();
-      }
+      drive_abort();
 
       // Edge-table ports
       drive_et();
@@ -489,6 +491,11 @@ class Bench {
       top_->bits_ready = pct(bits_ready_pct);
 
       top_->eval();
+
+      // Frame events of the low phase, and an abort they place on this edge
+      for (const auto& e : std::exchange(low_events_, {}))
+        if (before_edge) before_edge(e.first, e.second);
+      if (!top_->abort_valid && drive_abort()) top_->eval();
 
       // ---- handshakes seen at this edge
       const bool job_fire = top_->job_valid && top_->job_ready;
@@ -591,30 +598,39 @@ class Bench {
   void frame_event(int kind, size_t stream_index) {
     if (stream_index >= stream_order_.size()) return;
     const size_t i = stream_order_[stream_index];
+    if (before_edge) low_events_.push_back({kind, i});
     const Job& j = jobs_[i];
     if (j.spec.abort_on != kind || event_armed_[i]) return;
     event_armed_[i] = true;
     schedule_abort(cycle_ + 1 + uint64_t(j.spec.abort_offset), j.seq);
   }
 
+  // Called once the inputs of a cycle are set, for each frame event seen
+  // since the previous call; an abort it places in this cycle is driven
+  std::function<void(int, size_t)> before_edge;
+
+  // Software abort of a job in this many cycles from the current one
+  void abort_in(size_t index, uint64_t cycles) { schedule_abort(cycle_ + cycles, jobs_[index].seq); }
+
+  // Cycle in which the software abort of a job was driven
+  uint64_t abort_driven(size_t index) const {
+    for (const auto& a : driven_aborts_)
+      if (a.second == jobs_[index].seq) return a.first;
+    return ~0ull;
+  }
+
+  uint64_t cycle() const { return cycle_; }
   uint64_t run_start() const { return run_start_; }
   const std::vector<Job>& jobs() const { return jobs_; }
 
-  // Places a software abort of a job at a cycle of the run, or removes it
-  // (0), with the expected result to match
-  void set_abort_cycle(size_t index, uint64_t at) {
-    Job& j = jobs_[index];
-    if (j.spec.abort_cycle == 0 && at != 0) planned_[index] = j.expect;
-    j.spec.abort_cycle = at;
-    if (at != 0) {
-      j.expect.status = kStatusAbort;
-      j.expect.cause = kCauseSwAbort;
-      j.expect.iters = 0;
-      j.expect.info_bits = 0;
-      j.expect.bits.clear();
-    } else if (planned_.count(index)) {
-      j.expect = planned_[index];
-    }
+  // The job completes as aborted by software
+  void expect_abort(size_t index) {
+    Expect& e = jobs_[index].expect;
+    e.status = kStatusAbort;
+    e.cause = kCauseSwAbort;
+    e.iters = 0;
+    e.info_bits = 0;
+    e.bits.clear();
   }
 
   const std::vector<uint64_t>& result_cycles() const { return result_cycle_; }
@@ -625,6 +641,16 @@ class Bench {
 
  private:
   bool pct(int p) { return p >= 100 || int(rng_() % 100) < p; }
+
+  // Drives the first abort due by this cycle; false when none is due
+  bool drive_abort() {
+    if (late_aborts_.empty() || late_aborts_.front().first > cycle_) return false;
+    top_->abort_valid = 1;
+    top_->abort_seq = uint16_t(late_aborts_.front().second);
+    driven_aborts_.push_back({cycle_, late_aborts_.front().second});
+    late_aborts_.pop_front();
+    return true;
+  }
 
   void schedule_abort(uint64_t at, int seq) {
     auto it = late_aborts_.begin();
@@ -771,9 +797,10 @@ class Bench {
   std::mt19937 rng_;
   std::vector<Job> jobs_;
   std::vector<size_t> stream_order_;
-  std::map<size_t, Expect> planned_;
   uint64_t run_start_ = 0;
   std::deque<std::pair<uint64_t, int>> late_aborts_;
+  std::vector<std::pair<uint64_t, int>> driven_aborts_;
+  std::vector<std::pair<int, size_t>> low_events_;
   std::vector<bool> event_armed_;
   std::deque<Pending> et_pend_[kSlots];
   int refcount_[kCopies] = {};

@@ -21,7 +21,8 @@ constexpr int kFrameSlotGrant = 1;
 constexpr int kFrameMapped = 2;
 constexpr int kFrameLeave = 3;
 constexpr int kFrameFormed = 4;
-constexpr int kFrameEvents = 5;
+constexpr int kFrameGrantDue = 5;   // seen while the clock is low, before the grant edge
+constexpr int kFrameEvents = 6;
 
 struct EdgeEvent {
   uint64_t cycle = 0;
@@ -1023,7 +1024,7 @@ void report_waiting(const std::string& test) {
 bool check_event_aborts(const std::string& test, Bench& b) {
   bool ok = true;
   const char* names[kFrameEvents] = {"its C2V group waits", "it takes a slot", "it is mapped", "it leaves its slot",
-                                     "its former is done"};
+                                     "its former is done", "its slot grant is due"};
   for (size_t i = 0; i < b.jobs().size(); ++i) {
     const JobSpec& spec = b.jobs()[i].spec;
     if (spec.abort_on < 0) continue;
@@ -1046,64 +1047,164 @@ bool check_event_aborts(const std::string& test, Bench& b) {
 }
 
 // Software aborts of the third frame at every cycle from its slot grant to
-// its mapped mark, each on its own run from reset. The run without the abort
-// gives the two cycles.
+// the cycle after its mapped mark. The frames run once from reset up to the
+// cycle of the grant; there the process forks, and each child places its
+// abort that many cycles after the grant, runs the frames to the end against
+// the model and reports its events. A first child runs without an abort and
+// gives the mapped mark. The parent takes the first offset itself, so that
+// its coverage holds an abort of an unmapped frame.
+struct SweepRun {
+  int ok = 0;
+  uint64_t grant = kNever;
+  uint64_t abort = kNever;
+  uint64_t mapped = kNever;
+  uint64_t leave = kNever;
+};
+
+SweepRun sweep_report(Bench& b, size_t target) {
+  SweepRun r;
+  r.ok = !b.failed();
+  r.grant = frame_event_at(int(target), kFrameSlotGrant);
+  r.abort = b.abort_driven(target);
+  r.mapped = frame_event_at(int(target), kFrameMapped);
+  r.leave = frame_event_at(int(target), kFrameLeave);
+  return r;
+}
+
 bool run_abort_sweep(const std::string& test, Bench& b) {
   const size_t target = 2;
-  b.run();
-  if (b.failed()) return false;
-  const uint64_t start = b.run_start();
-  const uint64_t grant = frame_event_at(int(target), kFrameSlotGrant);
-  const uint64_t mapped = frame_event_at(int(target), kFrameMapped);
-  if (grant == kNever || mapped == kNever || grant >= mapped) {
-    std::printf("FAIL %s: job %zu takes a slot at %s and is mapped at %s, so it never holds a slot unmapped\n",
-                test.c_str(), target, cycle_text(grant).c_str(), cycle_text(mapped).c_str());
-    return false;
-  }
-  const uint64_t first = grant - start;
-  const uint64_t last = mapped - start + 1;
-  std::printf("%s: without an abort job %zu takes a slot at run cycle %llu and is mapped at %llu\n", test.c_str(),
-              target, (unsigned long long)first, (unsigned long long)(mapped - start));
+  const uint64_t from = std::stoull(plusarg("sweep_from", "0"));
+  const uint64_t to = std::stoull(plusarg("sweep_to", "100000"));
+  const uint64_t reference_cycles = 1024;
+  bool child = false;
+  bool forked = false;
+  bool ok = true;
+  uint64_t grant = kNever;
+  uint64_t window = 0;
+  uint64_t last = 0;
+  int report_pipe = -1;
+  std::vector<std::pair<uint64_t, SweepRun>> runs;
+  auto fail_line = [&](const std::string& why) {
+    std::printf("FAIL %s: %s\n", test.c_str(), why.c_str());
+    ok = false;
+  };
 
-  const uint64_t from = first + uint64_t(std::stoull(plusarg("sweep_from", "0")));
-  const uint64_t to = std::min(last, first + uint64_t(std::stoull(plusarg("sweep_to", std::to_string(last - first)))));
-  uint64_t longest = 0;
-  uint64_t count = 0;
-  uint64_t unmapped = 0;
-  for (uint64_t at = from; at <= to; ++at) {
-    b.forget_run();
-    g_probe = Probes();
-    g_releases.clear();
-    b.set_abort_cycle(target, at);
-    b.run();
-    if (b.failed()) {
-      std::printf("FAIL %s: run with the abort at run cycle %llu\n", test.c_str(), (unsigned long long)at);
-      return false;
+  // Child with one offset, or none; the parent gets its report
+  auto fork_run = [&](bool abort, uint64_t offset, SweepRun& report) {
+    int channel[2];
+    if (pipe(channel) != 0) throw std::runtime_error("pipe failed");
+    std::fflush(stdout);
+    const pid_t pid = fork();
+    if (pid < 0) throw std::runtime_error("fork failed");
+    if (pid == 0) {
+      close(channel[0]);
+      child = true;
+      report_pipe = channel[1];
+      if (abort) {
+        b.expect_abort(target);
+        b.abort_in(target, offset);
+      } else {
+        b.stop_at = b.cycle() + reference_cycles;
+      }
+      return true;
     }
-    const uint64_t run_grant = frame_event_at(int(target), kFrameSlotGrant);
-    const uint64_t run_mapped = frame_event_at(int(target), kFrameMapped);
-    const uint64_t run_leave = frame_event_at(int(target), kFrameLeave);
-    if (run_grant == kNever || run_grant - b.run_start() != first) {
-      std::printf("FAIL %s: with the abort at run cycle %llu, job %zu takes its slot at %s, not at run cycle %llu\n",
-                  test.c_str(), (unsigned long long)at, target, cycle_text(run_grant).c_str(),
-                  (unsigned long long)first);
-      return false;
+    close(channel[1]);
+    const bool read = ::read(channel[0], &report, sizeof report) == ssize_t(sizeof report);
+    close(channel[0]);
+    int status = 0;
+    waitpid(pid, &status, 0);
+    if (!read || !WIFEXITED(status) || WEXITSTATUS(status) != 0) report.ok = 0;
+    return false;
+  };
+
+  b.before_edge = [&](int kind, size_t job) {
+    if (kind != kFrameGrantDue || job != target || forked) return;
+    forked = true;
+    grant = b.cycle();
+
+    // Mapped mark without an abort
+    SweepRun reference;
+    if (fork_run(false, 0, reference)) return;
+    if (!reference.ok) {
+      fail_line("the run without an abort failed");
+      return;
     }
-    if (run_leave == kNever || run_leave - b.run_start() < at) {
-      std::printf("FAIL %s: with the abort at run cycle %llu, job %zu leaves its slot at %s\n", test.c_str(),
-                  (unsigned long long)at, target, cycle_text(run_leave).c_str());
-      return false;
+    if (reference.grant != grant || reference.mapped == kNever || reference.mapped <= grant) {
+      fail_line("without an abort job " + std::to_string(target) + " takes a slot at " + cycle_text(reference.grant) +
+                " and is mapped at " + cycle_text(reference.mapped) + ", so it never holds a slot unmapped");
+      return;
     }
-    const uint64_t leave = run_leave - b.run_start() - at;
-    longest = std::max(longest, leave);
-    if (run_mapped == kNever || run_mapped > run_leave) unmapped++;
-    count++;
+    window = reference.mapped - grant;
+    last = std::min(to, window + 1);
+    std::printf("%s: without an abort job %zu takes a slot at cycle %llu and is mapped %llu cycles later; offsets "
+                "%llu to %llu\n",
+                test.c_str(), target, (unsigned long long)grant, (unsigned long long)window,
+                (unsigned long long)from, (unsigned long long)last);
+    if (from > last) {
+      fail_line("offset " + std::to_string(from) + " lies beyond the cycle after the mapped mark");
+      return;
+    }
+
+    // One child per offset after the first
+    for (uint64_t offset = from + 1; offset <= last; ++offset) {
+      SweepRun report;
+      if (fork_run(true, offset, report)) return;
+      runs.push_back({offset, report});
+    }
+    b.expect_abort(target);
+    b.abort_in(target, from);
+  };
+
+  b.run();
+  b.before_edge = nullptr;
+  if (child) {
+    const SweepRun report = sweep_report(b, target);
+    const bool sent = write(report_pipe, &report, sizeof report) == ssize_t(sizeof report);
+    std::fflush(stdout);
+    _exit(sent && report.ok ? 0 : 1);
   }
-  std::printf("%s: %llu runs, abort at run cycles %llu to %llu; the frame left its slot at most %llu cycles after "
-              "its abort, unmapped in %llu runs\n",
-              test.c_str(), (unsigned long long)count, (unsigned long long)from, (unsigned long long)to,
-              (unsigned long long)longest, (unsigned long long)unmapped);
-  return true;
+  if (!forked) fail_line("job " + std::to_string(target) + " never took a slot");
+  if (!ok || b.failed() || !forked) return false;
+  runs.insert(runs.begin(), {from, sweep_report(b, target)});
+
+  // Each run: the grant of the fork, the abort at its offset inside the
+  // window, the frame out of its slot after the abort
+  std::vector<bool> hit(size_t(last - from + 1), false);
+  uint64_t longest = 0;
+  uint64_t unmapped = 0;
+  for (const auto& [offset, r] : runs) {
+    const std::string at = "with the abort " + std::to_string(offset) + " cycles after the grant, ";
+    if (!r.ok) {
+      fail_line(at + "the run failed");
+      continue;
+    }
+    if (r.grant != grant || r.abort == kNever) {
+      fail_line(at + "job " + std::to_string(target) + " takes its slot at " + cycle_text(r.grant) +
+                " and is aborted at " + cycle_text(r.abort) + ", expected a grant at " + cycle_text(grant));
+      continue;
+    }
+    const uint64_t measured = r.abort - r.grant;
+    const bool inside = measured <= window ? r.mapped == kNever || r.mapped >= r.abort : r.mapped == grant + window;
+    if (measured != offset || !inside) {
+      fail_line(at + "the abort falls " + std::to_string(measured) + " cycles after the grant, mapped at " +
+                cycle_text(r.mapped));
+      continue;
+    }
+    if (r.leave == kNever || r.leave < r.abort) {
+      fail_line(at + "job " + std::to_string(target) + " leaves its slot at " + cycle_text(r.leave));
+      continue;
+    }
+    hit[size_t(offset - from)] = true;
+    longest = std::max(longest, r.leave - r.abort);
+    if (r.mapped == kNever || r.mapped > r.leave) unmapped++;
+  }
+  for (uint64_t offset = from; offset <= last; ++offset)
+    if (!hit[size_t(offset - from)]) fail_line("no run aborted the frame " + std::to_string(offset) + " cycles after its grant");
+  std::printf("%s: %zu runs, abort 0 to %llu cycles after the grant wanted, %llu to %llu run; the frame left its "
+              "slot at most %llu cycles after its abort, unmapped in %llu runs\n",
+              test.c_str(), runs.size(), (unsigned long long)(window + 1), (unsigned long long)from,
+              (unsigned long long)last, (unsigned long long)longest, (unsigned long long)unmapped);
+  return ok;
 }
 
 // False when a check fails; prints its own FAIL lines

@@ -199,6 +199,7 @@ module tb_frame_probe
   localparam int EVENT_SLOT_GRANT = 1;
   localparam int EVENT_MAPPED     = 2;
   localparam int EVENT_LEAVE      = 3;
+  localparam int EVENT_GRANT_DUE  = 5;
 
   logic waiting;
   logic waiting_seen;
@@ -220,6 +221,12 @@ module tb_frame_probe
         if (slot_done_old[s]) spb_tb_probe_frame(EVENT_LEAVE, int'(slot_old_frame[s]));
       end
     end
+  end
+
+  // The grant of the coming edge, seen while the clock is low. It depends on
+  // registered state only, so an abort can still be placed on that edge.
+  always @(negedge clk) begin
+    if (rst_n && grant) spb_tb_probe_frame(EVENT_GRANT_DUE, int'(grant_frame));
   end
 endmodule
 
