@@ -117,8 +117,11 @@ and runs the test list (dv/tests/testlist.txt) on fixed seeds with assertions on
 random initial state. Every model is built with line and user (cover point) coverage, and
 every test leaves its coverage data in the build folder for `make coverage`. The run ends
 with one line `N passed, M failed`, where M counts unexpected failures. A test listed in
-dv/tests/known_failures.txt is reported as KNOWN only when it fails with the failure
-message given on its line; any other failure of a listed test fails the run.
+dv/tests/known_failures.txt is reported as KNOWN only when it prints at least one FAIL
+line and the expression on its line matches every FAIL line it prints; any other
+failure of a listed test fails the run. make formal applies the same rule to
+dv/formal/known_failures.txt: every failed assertion and every unreached cover must
+match.
 SPB_BUILD_DIR sets the build folder (build/ by default), and COVERAGE=0 builds without
 coverage.
 
@@ -178,8 +181,6 @@ touch keeps a shorter check in make test, named in the last column.
 | Test | Reason for the move | Check kept in make test |
 | --- | --- | --- |
 | throughput_random_offload, throughput_random_inline | Figure without a target (random-structure code, about 1,250 s each) | throughput_testcode_offload, throughput_testcode_inline |
-| code_switch_random_inline | Repeats the random code-change sequence of code_switch_random_offload at the Inline top at length (500 to 1,200 s); it fails the 64-cycle limit as a listed known failure | code_switch_random_offload, code_switch_behind_gf256_inline; dec_core_code_switch and dec_core_code_switch_long for both orders of GF(64) and GF(256) |
-| code_switch_fragment_inline | Repeats the split free pages case of the decoder core at the Inline top (about 500 s) | dec_core_fragment |
 | offload_slow_memory | Repeats the test-code throughput target over 32 jobs at a 200-cycle memory latency (about 220 to 500 s) | throughput_testcode_offload (12 frames at the same latency) |
 | throughput_testcode_offload, throughput_testcode_inline at 22 frames | Repeat the test-code target at the length of the earlier figures | the same tests at 12 frames |
 
@@ -199,12 +200,13 @@ after a fixed 40,000 cycles (13,335 cycles instead of 47,587). model_vs_galois c
 one product and one solve per profile on a compiled field, and the model self-test
 builds at -O1.
 
-code_switch_random_offload stays in make test at full length, because it is the only
-top-level test in make test with changes from GF(64) to GF(256), a second GF(256)
-polynomial and n_m of 20 and 24. At the Inline top, make test changes from GF(256) to
-GF(64) only (code_switch_behind_gf256_inline) and runs neither the second polynomial nor
-n_m of 20 or 24. The GF table testbench builds the tables of four polynomials per field,
-0x12B among them (gf_tables_all), and the engine testbenches run mixed n_m (vn_engine_mixed).
+code_switch_random_offload stays in make test at full length. code_switch_random_inline
+(shortened to five jobs) and code_switch_fragment_inline are in make test again, because
+they fail as listed known failures and a failing test stays in the suite. The code-change
+target itself is measured at both tops by code_switch_field_* (the test code to GF(256)
+N = 512 at n_m = 16 and back, n_m 16 to 32 and back) and code_switch_code_* (another
+GF(64) polynomial, N = 682 with weight-4 columns, and back), each beside a control
+stream of the same length that keeps one code (Verification, Section 5.1).
 e2e_large_frames_offload and e2e_large_frames_inline stay in make test at full length.
 With the moves above, the Inline one is the only top-level test of the Inline build that
 decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
