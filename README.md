@@ -303,8 +303,9 @@ named.
 | Frame timeline at the check node array, test code (no target) | 6,580.5 cycles from first to last edge, 46.1 to the next first edge in the slot, 122.5 to the result in the core; 6,587.4, 45.8 and 593.7 to the completion at the Offload top (200-cycle memory); 6,578.9, 47.1 and 167.7 at the Inline top | make test (dec_core_throughput, throughput_testcode_offload, throughput_testcode_inline) |
 | Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 134.5 cycles on average, 156 at most, issue to last result | make test (dec_core_layer_latency) |
 | Check node array idle at a code change, decoder core, both orders of GF(64) and GF(256) (target at most 64) | at most 20 cycles from the last edge of the frame that ended; 24 behind a long GF(256) frame; 0 at every change under the count of idle cycles with a slot empty | make test (dec_core_code_switch, dec_core_code_switch_long) |
-| Check node array idle at a code change at the tops, every cycle with a decoding slot empty while a job whose input is in waits (target at most 64, Verification, Section 5) | 0 at every change but these: the change to the second job, 395 (Inline) and 412 (Offload) cycles behind the GF(256) frame, 526 (Offload) and 382 (Inline) in the random sequences, 2,306 in the fragmented-pages case; 474 at one change of the random Inline sequence behind two 16-page frames. The make measure figures (382, 474, 2,306) were measured on the RTL before the registered compares of the decision and VN engine | make test (code_switch_behind_gf256_*, code_switch_random_offload); make measure (code_switch_random_inline, code_switch_fragment_inline) |
-| Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 0 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment); make measure (code_switch_fragment_inline) |
+| Check node array idle at a code change at the tops, on streams of at least four old-code frames with both slots busy (target at most 64 per change, Verification, Section 5.1) | 0 at each change and 0 in each control stream, at both tops: the test code to GF(256) N = 512 at n_m = 16 and back, n_m 16 to 32 and back (code_switch_field_*), another GF(64) polynomial, N = 682 with weight-4 columns, and back (code_switch_code_*); test-code frames at 3 iterations, the others at 2 | make test (code_switch_field_offload, code_switch_field_inline, code_switch_code_offload, code_switch_code_inline) |
+| Check node array idle at a code change at the tops under the stricter count, every cycle with a decoding slot empty while a job whose input has been offered waits (limit 64 kept, known failures) | 0 at every change but the pinned waits: start-up staging of the second job 412 (Offload) and 395 (Inline) behind the GF(256) frame, 526 (Offload) and 389 (Inline) in the random sequences, 2,301 in the fragmented-pages case; 479 behind two 16-page frames that hold all 32 pages (Inline random) | make test (code_switch_behind_gf256_*, code_switch_random_*, code_switch_fragment_inline) |
+| Frame behind free pages split into short runs: a 22-page frame after a 16-page frame ends with 23 pages free in runs of 16 and 7 (target at most 64 idle cycles) | 12 idle cycles in the decoder core, 0 at the Inline top, while the frame waits with a slot empty | make test (dec_core_fragment, code_switch_fragment_inline) |
 | Wait of a 16-page frame behind the 27-page frame (design review R14) | 32,647 cycles to stage; the array idles 3,289 cycles between them | make test (dec_core_large_pair_wait) |
 | The 27-page frame behind a 16-page and a 12-page frame that decode together (design review R23) | 50,592 cycles to stage, 236 idle cycles at the array with a slot empty once its input is in | make test (dec_core_large_pair_wait) |
 | Ninth job behind a GF(256) frame at n_m = 32 running ten iterations and eight test-code frames (design review R20) | accepted at cycle 48,896, when the first output frees a frame identifier; between the last edge of the eighth job (cycle 13,561) and the first edge of the ninth (49,539) the GF(256) frame issues alone | make test (dec_core_eight_frames) |
