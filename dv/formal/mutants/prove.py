@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -112,21 +113,26 @@ def prove(row):
 def main():
     parser = argparse.ArgumentParser(description="Prove mutants equivalent with eqy or a miter of the original and the mutant.")
     parser.add_argument("ids", nargs="+", help="mutant ids, for example M013")
+    parser.add_argument("--jobs", type=int, default=1, help="proofs run at once (default: 1)")
     options = parser.parse_args()
     os.chdir(ROOT)
 
     rows = {row.id: row for row in mutants.read_table(mutants.TABLE)}
     passed = failed = 0
+    found = []
     for ident in options.ids:
-        row = rows.get(ident)
-        if row is None:
+        if ident in rows:
+            found.append(rows[ident])
+        else:
             print(f"FAIL {ident}: not in {mutants.TABLE}")
             failed += 1
-            continue
-        ok, message, seconds = prove(row)
-        print(f"{'PASS' if ok else 'FAIL'} {row.id} {row.file}:{row.line} ({seconds:.0f} s): {message}", flush=True)
-        passed += ok
-        failed += not ok
+
+    # Results print in the order of the ids
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        for row, (ok, message, seconds) in zip(found, pool.map(prove, found)):
+            print(f"{'PASS' if ok else 'FAIL'} {row.id} {row.file}:{row.line} ({seconds:.0f} s): {message}", flush=True)
+            passed += ok
+            failed += not ok
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
