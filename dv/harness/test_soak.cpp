@@ -56,6 +56,16 @@ constexpr Code kCodes[] = {
     {"short256", 15}, {"small256", 20}, {"gf256_n512", 15},
 };
 
+// A short run (--short 1) loads codes of one message page at every n_m
+// before the traffic, and its full rewrites under traffic draw from the
+// other field than the slot's active copy, at the shares above
+constexpr Code kSmallCodes64[] = {{"small64", 100}};
+constexpr Code kSmallCodes256[] = {{"short256", 40}, {"small256", 60}};
+constexpr Code kCodes64[] = {{"small64", 40}, {"rate56", 20}, {"testcode", 40}};
+constexpr Code kCodes256[] = {{"short256", 30}, {"small256", 40}, {"gf256_n512", 30}};
+constexpr const Code* kSmallCodes[2] = {kSmallCodes64, kSmallCodes256};
+constexpr const Code* kFieldCodes[2] = {kCodes64, kCodes256};
+
 enum class Rewrite { FULL, DECODE, COEF, FLIP };
 
 struct Stats {
@@ -93,8 +103,14 @@ struct HarqUse {
 // -----------------------------------------------------------------------------
 class Soak {
  public:
-  Soak(Bench& bench, int frames, int bad_percent, bool trace)
-      : bench_(bench), env_(bench), apb_(env_.apb), frames_(frames), bad_percent_(bad_percent), trace_(trace) {}
+  Soak(Bench& bench, int frames, int bad_percent, bool short_run, bool trace)
+      : bench_(bench),
+        env_(bench),
+        apb_(env_.apb),
+        frames_(frames),
+        bad_percent_(bad_percent),
+        short_run_(short_run),
+        trace_(trace) {}
   ~Soak() {
     profile_monitor().on_accept = nullptr;
     profile_monitor().on_release = nullptr;
@@ -120,7 +136,7 @@ class Soak {
   int count_at(int slot, int copy, uint64_t cycle) const;
   void note_shadow_free(int s, uint64_t cycle);
 
-  spb::Profile pick_profile(bool allow_bad);
+  spb::Profile pick_profile(int s, bool allow_bad);
   void pick_decode(spb::Profile& prof);
   void write_shadow(int s, Rewrite kind);
   ApbResult slot_write(int s, uint32_t offset, uint32_t data);
@@ -148,7 +164,9 @@ class Soak {
   Apb& apb_;
   const int frames_;
   const int bad_percent_;
+  const bool short_run_;
   const bool trace_;
+  int load_field_ = -1;   // short run: field of the next copy loaded before the traffic, -1 once it runs
   Stats stats_;
   std::vector<int> slots_;
   bool written_[kSlots][2] = {};   // every field of a copy was written since reset
@@ -354,10 +372,16 @@ void Soak::note_shadow_free(int s, uint64_t cycle) {
 // -----------------------------------------------------------------------------
 // Profiles
 // -----------------------------------------------------------------------------
-spb::Profile Soak::pick_profile(bool allow_bad) {
+spb::Profile Soak::pick_profile(int s, bool allow_bad) {
   // Half the codes are GF(64), half GF(256), of one to twelve pages
-  int draw = bench_.range(0, 99);
   const Code* code = kCodes;
+  if (load_field_ >= 0) {
+    code = kSmallCodes[load_field_];
+  } else if (short_run_) {
+    const spb::SlotModel& model = env_.slot[s];
+    code = kFieldCodes[model.profile(model.active()).m == 8 ? 0 : 1];
+  }
+  int draw = bench_.range(0, 99);
   while (draw >= code->percent) draw -= (code++)->percent;
   spb::Profile prof = case_profile(code->name);
 
@@ -390,7 +414,7 @@ void Soak::write_shadow(int s, Rewrite kind) {
 
   switch (kind) {
     case Rewrite::FULL: {
-      const spb::Profile prof = pick_profile(true);
+      const spb::Profile prof = pick_profile(s, true);
       env_.write_profile(s, prof);
       written_[s][copy] = true;
       break;
@@ -638,7 +662,8 @@ void Soak::reconfigure_slot(int s, bool allow_hold) {
   if (allow_hold && active_good && bench_.chance(kHeldPercent)) {
     hold_and_commit(s);
   } else {
-    if (bench_.chance(kTopUpPercent)) top_up();
+    // A short run has few commits, so each of them meets frames in flight
+    if (short_run_ || bench_.chance(kTopUpPercent)) top_up();
     commit(s, false);
     check_slot(s, strf("slot %d after COMMIT", s), false);
   }
@@ -870,13 +895,21 @@ void Soak::run() {
   std::vector<int> all = {0, 1, 2, 3, 4, 5, 6, 7};
   std::shuffle(all.begin(), all.end(), bench_.rng());
   slots_.assign(all.begin(), all.begin() + kTrafficSlots);
+  // A short run loads one copy of each slot, of a one-page code with the
+  // fields taking turns by slot, so that its cycles go to the traffic and the
+  // commits under it. Loading and validating a multi-page code takes
+  // thousands of cycles. The first commit of each slot under traffic is then
+  // a full rewrite.
+  if (short_run_) load_field_ = bench_.range(0, 1);
   for (int s : slots_) {
-    for (int copy = 0; copy < 2; ++copy) {
+    for (int copy = 0; copy < (short_run_ ? 1 : 2); ++copy) {
       write_shadow(s, Rewrite::FULL);
       validate(s);
       if (copy == 0) commit(s, false);
     }
+    if (short_run_) load_field_ ^= 1;
   }
+  load_field_ = -1;
   env_.clear_w1c();
   for (int s = 0; s < kSlots; ++s) free_clear_[s] = int64_t(apb_.last().done_cycle);
   irq_free_event_ = -1;
@@ -960,17 +993,19 @@ int int_option(const Bench& bench, const std::string& key, int fallback, int lo,
   return int(value);
 }
 
+bool short_run(const Bench& bench) { return int_option(bench, "short", 0, 0, 1) == 1; }
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
 // Tests
 // -----------------------------------------------------------------------------
 // --frames N sets the frame count (the budget follows it), --bad-percent P
-// the share of full rewrites that commit a bad profile, and --trace 1 lists
-// every post, commit and completion
+// the share of full rewrites that commit a bad profile, --short 1 makes a
+// short run, and --trace 1 lists every post, commit and completion
 SPB_TEST(soak, 2000000) {
   Soak soak(bench, int_option(bench, "frames", 300, 1, 1000000), int_option(bench, "bad-percent", kBadPercent, 0, 100),
-            bench.option("trace") == "1");
+            short_run(bench), bench.option("trace") == "1");
   soak.run();
 }
 
@@ -978,6 +1013,6 @@ SPB_TEST(soak, 2000000) {
 // commits that leave those copies behind come early
 SPB_TEST(soak_bad, 2000000) {
   Soak soak(bench, int_option(bench, "frames", 100, 1, 1000000), int_option(bench, "bad-percent", 50, 0, 100),
-            bench.option("trace") == "1");
+            short_run(bench), bench.option("trace") == "1");
   soak.run();
 }
