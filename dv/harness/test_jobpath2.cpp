@@ -338,7 +338,8 @@ SPB_TEST(status_idle_fetch, 4000000) {
   }
 
   // CTRL.ENABLE cleared while several descriptors wait, so it may land as the
-  // fetcher moves on to the next one
+  // fetcher moves on to the next one. The delays spread over 700 cycles
+  // whatever the round count.
   const int batch = 4;
   for (int round = 0; round < rounds && phases != "on"; ++round) {
     mem.min_latency = bench.range(0, 40);
@@ -346,7 +347,7 @@ SPB_TEST(status_idle_fetch, 4000000) {
     for (int i = 0; i < batch; ++i)
       env.send(clean_job(bench, prof, slot, bench.range(0, 3), (round + i) % 16, true, 0x5200 + batch * round + i),
                kRing);
-    bench.step(round * 37 % 700);
+    bench.step(round * 700 / rounds);
     env.enable(false);
     const uint64_t wrote = env.apb.last().done_cycle;
     poll_idle(false, round, wrote, "CTRL.ENABLE cleared with several descriptors");
