@@ -67,7 +67,7 @@ TOP_JOBS  ?= $(or $(SPB_TOP_JOBS),$(if $(filter 1 2 3,$(CORES)),$(CORES),4))
 TB_JOBS   ?= $(if $(filter 1,$(CORES)),1,2)
 
 SIM_FLAGS := -Wno-fatal --assert --x-initial unique --x-assign unique -O2 \
-             --output-groups 0 -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb/common
+             --output-groups 0 -CFLAGS -fpch-preprocess -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/dv/tb/common
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt \
              dv/coverage/spb_cov_dump.sv dv/coverage/spb_cov_dump.cpp
 # Every model compiles at -O1 and its one-time construction code without
@@ -77,6 +77,24 @@ TB_OPT    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TOP_OPT   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 cov_flags = $(if $(filter 1,$(COVERAGE)),$(COV_FLAGS) +define+SPB_COV_TOP=$(1))
+
+# Compiler cache
+# Verilator writes every generated file anew, so make compiles a model in full
+# even where the text did not change. With ccache, a file whose text was
+# compiled before is taken from the cache: a mutant copy takes every file but
+# those of its mutated module from the test step, and a rebuild after a
+# harness change compiles only the harness. Paths under the repository are
+# hashed relative to the compile folder, which a mutant copy inside the build
+# folder shares. The precompiled headers need -fpch-preprocess and the
+# pch_defines and time_macros sloppiness to be cached.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE          ?= ccache
+export CCACHE_BASEDIR    ?= $(ROOT)
+export CCACHE_DIR        ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_MAXSIZE    ?= 20G
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 # Hierarchical models free their shared units in their final blocks, so their
 # testbenches write the coverage data before calling final() instead.

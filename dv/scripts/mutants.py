@@ -356,10 +356,13 @@ def run_mutant(row):
     """Outcome (killed, survived, build, timeout or no-test) and reason."""
     start = time.monotonic()
     copy = make_copy(row)
-    # The copy builds its own model without coverage. A copy of the test
-    # step's model would not save time, because Verilator rewrites every
-    # generated file and make then compiles them all again.
-    environment = dict(os.environ, SPB_JOBS="1", COVERAGE="0", SPB_BUILD_DIR="build")
+    # The copy builds its own model with the test step's flags, coverage
+    # included, so that ccache takes every generated file whose text the
+    # mutation left unchanged from the test step's compile. Paths are hashed
+    # relative to the main repository, which holds the copy.
+    environment = dict(os.environ, SPB_JOBS="1", COVERAGE="1", SPB_BUILD_DIR="build")
+    environment.setdefault("CCACHE_DIR", str((ROOT / BUILD_DIR / "ccache").resolve()))
+    environment.setdefault("CCACHE_BASEDIR", str(ROOT))
     command = [sys.executable, "dv/scripts/run_tests.py", "--filter", f"^{re.escape(row.test)}$", "--jobs", "1"]
     with open(copy / "run_tests.log", "w") as output:
         subprocess.run(command, cwd=copy, env=environment, stdout=output, stderr=subprocess.STDOUT, check=False)
