@@ -13,10 +13,10 @@ sys.path.insert(0, str(ROOT / "dv/scripts"))
 import run_tests  # noqa: E402
 
 # -----------------------------------------------------------------------------
-# CPU seconds of the steps that make test does not time
+# CPU seconds measured on this release
 # -----------------------------------------------------------------------------
-# Cold builds with coverage and an empty compiler cache. Models not listed
-# here count at TB_SECONDS each.
+# Builds with coverage, from an empty compiler cache as in a clean run.
+# Models not listed here count at TB_SECONDS each.
 BUILD_SECONDS = {
     "top/offload": 481.0,
     "top/inline":  441.0,
@@ -29,13 +29,13 @@ BUILD_SECONDS = {
 }
 TB_SECONDS = 18.0
 
-# Steps outside make test
+# Steps outside make test. make coverage was not timed on this release.
 STEPS = {
-    "lint":          150.0,
-    "elab":          660.0,
+    "lint":          84.0,
+    "elab":          276.0,
     "coverage":      8.0,
     "formal":        244.0,
-    "mutant-proofs": 340.0,
+    "mutant-proofs": 197.0,
     "mutants":       297.0,
 }
 
