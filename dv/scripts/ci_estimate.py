@@ -18,14 +18,14 @@ import run_tests  # noqa: E402
 # Builds with coverage, from an empty compiler cache as in a clean run.
 # Models not listed here count at TB_SECONDS each.
 BUILD_SECONDS = {
-    "top/offload": 481.0,
-    "top/inline":  441.0,
-    "tb/dec_core": 240.0,
-    "tb/fb_unit":  142.0,
-    "tb/vn_unit":   62.0,
-    "tb/ecn":       51.0,
-    "tb/profile_mgr": 47.0,
-    "tb/msg_mem":   40.0,
+    "top/offload":     481.0,
+    "top/inline":      441.0,
+    "tb/dec_core":     240.0,
+    "tb/fb_unit":      142.0,
+    "tb/vn_unit":       62.0,
+    "tb/ecn":           51.0,
+    "tb/profile_mgr":   47.0,
+    "tb/msg_mem":       40.0,
 }
 TB_SECONDS = 18.0
 
