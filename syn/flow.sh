@@ -88,11 +88,13 @@ done <"$unit_list"
 # likely to run long or fail start early. Each runs on NUM_CORES cores (2
 # unless set). A unit is started only while the memory shares of the running
 # units stay within PNR_MEMORY_GB (24), and a smaller unit may start ahead of
-# one that does not fit. The share is scaled from 18 GB at 60,000 cells, at
-# least 1 GB. A unit whose share alone is past the limit runs by itself.
+# one that does not fit. The share is scaled from 22 GB at 60,000 cells, at
+# least 2 GB, because detailed routing peaked at 6.9 GB for 18,527 cells and
+# 10.5 GB for 32,334. A unit whose share alone is past the limit runs by
+# itself.
 memory_share() {
-  local share=$((($1 * 18 + 59999) / 60000))
-  echo $((share < 1 ? 1 : share))
+  local share=$((($1 * 22 + 59999) / 60000))
+  echo $((share < 2 ? 2 : share))
 }
 
 batch_units() {

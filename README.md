@@ -531,7 +531,8 @@ and fast corners, unrouted nets and router DRC. Synthesis and each report stop a
 without a unit lays out every whole and reduced unit of syn/units.txt three at a time
 (PNR_JOBS), on two cores each, largest first by the cell count on its line. A unit is
 started only while the memory shares of the running units stay within 24 GB
-(PNR_MEMORY_GB), each share scaled from 18 GB at 60,000 cells. A unit past 40,000 cells
+(PNR_MEMORY_GB), each share scaled from 22 GB at 60,000 cells (at least 2 GB), because detailed routing
+peaked at 6.9 GB for spb_decision (18,527 cells) and 10.5 GB for spb_enc_solve (32,334). A unit past 40,000 cells
 is laid out through its listed sub-units or at the reduced parameters named there.
 spb_ecn is laid out through spb_ecn_sorter and spb_ecn_turn. spb_msg_mem is laid out
 with one read and one write port and short queues, because two of each give 61,301 cells
