@@ -16,11 +16,11 @@ Both builds have an APB4 register port, one interrupt and one clock.
 
 This tree is the candidate for release 1.0. Every feature of the requirements is built
 and runs in `make test`, no test shows data corruption or a hang, and every target is
-met or listed with its best figure under Known Issues. It is not yet release 1.0,
-because `make pnr` has laid out only some of the units (see Implementation), the glue
-of four split units is still outside any laid-out unit, the 10,000-frame soak has not
-completed on this RTL, and the code-change target is missed at the tops under the count
-of every idle cycle with a slot empty (under Known Issues).
+met or listed with its best figure under Known Issues. The code-change target is met at
+both tops under the rule of Verification, Section 5.1. It is not yet release 1.0,
+because `make pnr` has not laid out the whole unit list on this RTL (see
+Implementation), the 10,000-frame soak and make synth with netlist_top have not run on
+this RTL, and spb_encoder keeps 894 cells of glue outside its laid-out sub-units.
 
 ```
              APB4                       AXI4 (Offload)  or  AXI4-Stream in/out (Inline)
