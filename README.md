@@ -153,10 +153,15 @@ over GF(2^m) with galois (dv/scripts/h_check.py) as the last step of the test. A
 returns only its information bits, so the check takes the model's codeword after the
 design's output has matched the model bit for bit.
 
-CI runs `.ci/run`, which installs galois and runs the targets below in this order. make
-formal, the mutant run and prove.py run at the end, each into its own log in the build
-folder: side by side on 8 cores or more, and on fewer cores make formal and prove.py one
-after the other beside the mutant run.
+CI runs `.ci/run`, which installs ccache and galois and starts make test at once. Lint
+and elab run beside it at low priority, and make formal and prove.py beside it at normal
+priority, because their wall-clock limits (600 s a check, 1,800 s a proof) are many
+times their length. make coverage, the mutant table check and the mutant run follow make
+test. Every step is sized from nproc, which follows the CPU affinity, so
+`taskset -c 0,1 bash .ci/run` runs the 2-core case (two test workers, two build slots,
+one formal check and one proof at a time, two mutants at a time). Every model compiles
+through ccache (build/ccache), and a mutant copy builds with the test step's flags,
+coverage included, so every file its mutation leaves unchanged comes from the cache.
 
 | Target | What it does |
 | --- | --- |
@@ -165,7 +170,7 @@ after the other beside the mutant run.
 | make test | Unit and top-level tests |
 | make coverage | Merges the data of make test with verilator_coverage; fails under 90% of line or branch points or on a cover point of dv/coverage/cover_points.txt not hit |
 | make formal | SymbiYosys proofs (see Measured Results) |
-| mutants.py check, run | Deliberate one-line RTL test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test on a model of its own built without coverage; the run fails on a row whose line moved, that does not build or whose test times out on the wall clock |
+| mutants.py check, run | Deliberate one-line RTL test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test on a model of its own, built with the test step's flags through the compiler cache; the run fails on a row whose line moved, that does not build or whose test times out on the wall clock |
 | prove.py | Equivalence proofs of the equivalent mutants |
 | make measure | Long measurements without a target (dv/tests/measurelist.txt, outside CI) |
 | make soak | Reconfiguration soak of 10,000 frames on both builds (outside CI) |
@@ -199,6 +204,14 @@ its rebase window 1,000 cycles after the last held job's output is written, inst
 after a fixed 40,000 cycles (13,335 cycles instead of 47,587). model_vs_galois computes
 one product and one solve per profile on a compiled field, and the model self-test
 builds at -O1.
+The short soaks of make test (`--short 1`) load one copy of a one-page code per slot
+before the traffic, each full rewrite under traffic changes the slot's field, and each
+commit waits for a frame in flight; make soak runs without it.
+status_idle_fetch_offload runs 16 rounds per phase, so each delay of 0 to 15 cycles from
+the doorbell to the cleared CTRL.ENABLE is covered once. The two abort sweep tests
+(dec_core_stage_abort_sweep_a and _b) run the frames once from reset to the slot grant
+and fork the simulation there, one copy per offset, instead of one run from reset per
+offset (about 206 s of CPU time instead of about 580 s).
 
 code_switch_random_offload stays in make test at full length. code_switch_random_inline
 (shortened to five jobs) and code_switch_fragment_inline are in make test again, because
@@ -211,55 +224,8 @@ e2e_large_frames_offload and e2e_large_frames_inline stay in make test at full l
 With the moves above, the Inline one is the only top-level test of the Inline build that
 decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
 
-A clean-clone run of `.ci/run` on this release took 3,237 s on 8 cores (Measured
-Results), while two of the cores ran the 10,000-frame soak of both builds for the whole
-run and layouts ran at low priority beside it. It was not repeated on free cores or on
-2 cores. The 2-core figures below are estimates from replaying make test's scheduling
-(build slots, workers and the longest-first order of dv/scripts/run_tests.py) over the
-seconds of dv/tests/test_seconds.txt, with the cores shared evenly between running jobs
-and a build using at most 1.6 cores. The builds were measured in CPU time (user and
-system, with GNU time around the make rule of each model) on a loaded machine:
-spb_offload on the RAM macro models with coverage took 946 s, a figure also used for
-spb_inline, the decoder-core testbench 458 s, and the other 21 unit testbench models
-are counted at 1,771 s together. The test seconds are those recorded before the
-throughput and feature tests were shortened, so the replay is high by about half of
-the 1,000 s those changes saved. The other 2-core steps are scaled from an earlier
-clean run. Package installation is left out.
+CI_TIMING_PLACEHOLDER
 
-| Step | 8 cores, clean clone, two cores on the soak (measured) | 2 cores, 2 test workers (estimate) |
-| --- | --- | --- |
-| lint | 78 s | 90 s |
-| elab | 335 s | 220 s |
-| test | 2,380 s | 5,115 s |
-| coverage | 8 s | 7 s |
-| formal, mutants and mutant proofs | 429 s side by side | 1,700 s in two lanes |
-| total | 3,237 s (54 min) | 7,132 s (119 min) |
-
-Neither aim of the requirements and CI is met (half an hour on 8 cores, 100 minutes on
-2). The test step is bound by CPU time: in the clean-clone run the two top models took
-877 s and 860 s to build, the decoder-core testbench 714 s and the FB unit testbench
-542 s, and the longest tests were code_switch_random_offload (689 s), the four short
-soaks (424 to 641 s), reset_cut_first_access on both tops (about 340 s each) and
-status_idle_fetch_offload (339 s), all on the loaded machine. The table below gives the
-models and tests measured before and after the single macro-model build of each top
-and the shared FB unit of the decoder-core testbench, in CPU seconds, each pair under
-the same conditions.
-
-| Model or test | Before | After |
-| --- | --- | --- |
-| spb_offload build, coverage | 866 s (register arrays) | 946 s (RAM macro models) |
-| Decoder-core testbench build | 765 s (FB units flat) | 458 s (FB unit shared) |
-| e2e_testcode_offload | 40.0 to 41.3 s | 21.2 to 28.0 s |
-| e2e_small64_offload | 18.2 s | 13.7 s |
-| dec_core_r5 | 35.9 s | 14.3 s |
-| dec_core_code_switch | 72.8 s | 39.7 s |
-
-A mutant copy builds only the model of its row's test, without coverage. It cannot take
-the test step's model, because Verilator writes every generated file anew, with a new
-time stamp where the text is the same, and the test step's model carries coverage. One
-mutant (M001, the profile manager testbench at -O1) took 68 s of CPU time for its copy,
-build and test, and the 24 simulated rows take about 2,360 s of CPU time, about 1,000 s
-of it for the three FB unit rows.
 The unit testbenches compile at -O1 with their construction code at -O0, as the tops
 do, because -O2 costs far more to build and gains little or nothing in the tests. The
 table below gives three models measured both ways and one long test of each, in CPU
