@@ -570,18 +570,18 @@ with their failure messages and do not fail `make test`.
 | Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,319.2 cycles per codeword at the Offload top over 20 frames (make measure, throughput_testcode_offload) gives 111.1 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
 | Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 641.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
 | Soak of 10,000 frames on this release's RTL not completed | make soak (COVERAGE=0) ran on this release's RTL beside other work and was stopped before its end: the Offload run had completed 8,000 frames (7,027,484 cycles) and the Inline run 7,000 (6,492,555 cycles), each without a lost, duplicated or mismatched frame and without a checker or watchdog failure, after about 2 hours and 55 minutes of the long runs. Because the run did not end, its count of commits with a frame in flight was not evaluated. At about 20 minutes per 1,000 frames on one core, 10,000 frames take about 3.5 hours per build, so SOAK_TIMEOUT is 21,600 s. Earlier, 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release. In that Inline run no commit under traffic had six or more pages. |
-| Short soak tests over their time aim | soak_inline (100 frames, 138,000 cycles) and soak_bad_offload (100 frames, 132,840 cycles) are estimated at about three minutes each on an idle machine, because loading the multi-page profiles before the traffic takes most of their cycles. |
+| Descriptor fetch takes one more cycle | spb_ring_fe computes a descriptor's address in a cycle of its own after the ring pick, which moved its worst data-pin path before placement from +122 to +303 ps (make synth UNIT=spb_ring_fe, 32,993 cells; the figure leaves out the reset pins, as in the row below). Each descriptor fetch takes one cycle more; the test-code throughput tests of make test pass with it (figures under Measured Results). |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
 | Layout of most units not run | make pnr over the whole of syn/units.txt has not run. On this release's RTL with its constraint (clock uncertainty, input drive and output load), spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>). spb_former_write routed with no DRC but misses hold at the fast corner by 2.0 ps at a macro write data input, because the flow repairs hold only to zero (first attempt; a hold margin in syn/config.mk was not tried). spb_vn_engine was stopped by the 3-hour layout limit in the second pass of detailed routing (6,293 violations after the first) while it ran at low priority beside other jobs, and spb_decision and spb_harq_ctl were stopped partway when the runs ended; earlier, spb_enc_solve reached detailed routing after 2 h 5 min and was stopped, and the global routes of spb_vn_engine and spb_decision showed no overflow on any layer. The other layouts of the unit table ran before this release's constraint, and none of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2) or the reduced spb_msg_mem has been laid out. The glue of a split unit is not laid out: spb_sym_former keeps 11,750 cells, spb_dec_core 7,206, spb_fb_unit 3,951 and spb_layer_sched 3,120 outside their sub-units, and the other split units 1,122 or fewer (Implementation). |
-| Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops; register to register +1,273). The layout buffers the reset. |
-| Thin hold margins and the port reference | Fast-corner hold on macro inputs is +12 ps (spb_dma), +3.1 ps (spb_dec_hold) and -2.0 ps (spb_former_write, which fails), because the flow repairs hold only to zero. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
+| Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops, register to register +1,273; spb_ring_fe: -1,137 ps at the set pin of a fetch state flop, register to register +809). The layout buffers the reset. |
+| Thin hold margins and the port reference | Before the 15 ps hold margin of syn/config.mk, fast-corner hold on macro inputs was +12 ps (spb_dma), +3.1 ps (spb_dec_hold) and -2.0 ps (spb_former_write, which failed), because the flow repaired hold only to zero. With the margin, spb_regs routed with +9.7 to +11.0 ps at the fast corner (make pnr UNIT=spb_regs, two runs), so the routed parasitics still take part of the margin back; the three units above were not laid out again. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
 | Netlist simulation of the tops | make netlist_top runs one short test per top (e2e_small64_inline, e2e_small64_offload) without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it. Whether the block libraries start from the harness's random state was not checked. The whole tops were not started from X, because Icarus would need about 42 GB (Inline) and 44 GB (Offload), estimated from the memory per cell of the top checks and not measured. make xcheck starts each top's glue and single blocks from X, with the lane blocks as stand-ins checked alone; the tops were not checked that way on the final RTL of this release. The held inputs of make xcheck (valids, readies, strobes and register levels, which the Interface Specification requires to be known) stay at zero, and every other input is driven from X. The control and held port lists of dv/netlist/units.txt are written by hand. |
 | Read data of the RAM wrappers is not held with macros (ram_macros_hold) | The wrappers promise read data only in the cycle after the read (Microarchitecture, Section 4); the register arrays hold it, the macro models do not. Every top-level test runs on the macro models and passes. The testbench counts hold errors and read errors apart, and only the hold messages are listed, so a wrong read in the cycle after a read fails the run. |
 | VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
-| Formal bounds at small settings | The progress bounds count only cycles in which the environment offers what the unit waits on, so they bound a unit's own delay, not how long its neighbours stall. The Inline issue bound is a complete k-induction proof at JOB_DEPTH = 2 with bursts and rate-recovery outputs of at most 16 beats, where it is 53 counted cycles. The induction slows as bursts grow (32 beats took about 119 s, 64 beats did not finish in 300 s), so bursts of full length are not proved, and its checker keeps the issue bound for windows with every port ready. Its rate-recovery and burst-buffer rules are written from the ports. The output packet bound is proved for every bit count of the result port. The sorter saturation proof runs at n_m = 8 over GF(256). |
+| Formal bounds at small settings | The progress bounds count only cycles in which the environment offers what the unit waits on, so they bound a unit's own delay, not how long its neighbours stall. The Inline issue bound is a complete k-induction proof at JOB_DEPTH = 2 with bursts and rate-recovery outputs of at most 16 beats, where it is 53 counted cycles. The induction slows as bursts grow (32 beats took about 119 s, 64 beats did not finish in 300 s), so bursts of full length are not proved, and its checker keeps the issue bound for windows with every port ready. Its rate-recovery and burst-buffer rules are written from the ports. The output packet bound is proved for every bit count of the result port. The completion-ring proofs take rings of 4 to 4,096 completion entries, with CQ_BASE and CQ_SIZE written only while the ring is stopped, so a ring of 2 entries is left to simulation (probe_ring_sizes_offload). The sorter saturation proof runs at n_m = 8 over GF(256). |
 | CI over its aims | The clean-clone run of this release took 3,237 s on 8 cores, two of which ran the soak (make test 2,380 s), and the replay for 2 cores gives about 119 minutes (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. make test is bound by CPU time: the two top models take about 950 s of CPU time each to build, and the top-level tests run at a few hundred cycles per second. About half of the simulator's CPU time goes to the check engines of the eight FB units, which are evaluated in every cycle, idle or not (perf on throughput_testcode_offload: FB units 48%, VN units 20%, harness and model under 1%). Not done yet: sharing the FB unit model between the two tops, shorter short soaks (their profile loading takes most of their cycles), shorter reset_cut_first_access and status_idle_fetch tests, and a measurement on 2 cores. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
 | Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers, the environment of the two completion-queue proofs, the read and write round-robin picks of spb_dma, the port list of spb_offload_seq with that of spb_offload_stream, the port list of spb_profile_mgr with that of spb_prof_ctl, which each passes through, and the set-up lines of the probe tests. |
