@@ -248,7 +248,7 @@ assumptions and depths are given below.
 
 | Proof | Assumptions | Sizes | Depth |
 | --- | --- | --- | --- |
-| ring_cq progress | jobs accepted only with room in their ring; completions name an open job; a write response only for a record whose two beats were sent; rings stop, restart and fill, writes fail, and the command, beats and responses stall freely | 4 rings, 16 jobs each, 4 writes in flight (full) | k-induction, depth 2; prog_cover reaches 16 |
+| ring_cq progress | jobs accepted only with room in their ring; completions name an open job; a write response only for a record whose two beats were sent; CQ_BASE and CQ_SIZE written only while the ring is stopped; rings stop, restart and fill, writes fail, and the command, beats and responses stall freely; the wait counts while the ring runs with room at CQ_TAIL or with CQ_TAIL at an index written since the last base or size write | 4 rings, 16 jobs each, 4 writes in flight (full), completion rings of 4 to 4,096 entries | k-induction, depth 2; prog_cover reaches 16 |
 | out_packet progress | a result with data has ceil(bits/64) beats (1 to 128, every bit count of the result port), offered only for the open result, with out_last on the last; sink and source stall freely | up to 128 data beats | k-induction, depth 3; bound reached at 32 data beats |
 | inline_seq progress | jobs arrive after their burst has ended, with beats stored unless failed; rate recovery runs one job at a time, returns 1 to 16 LLR beats with the last no earlier than the last transmitted beat, then done; aborts, failures, length errors, sj_busy and every ready free; a burst-buffer beat is required only while the sequencer reads a burst | JOB_DEPTH 2 (as in the Inline top), bursts of at most 16 beats | k-induction, depth 2; bound 53 = 1 + max(2B + 3 + max(3, B + 1), max(5, R + 4) + max(3, 2B - 1)) for bursts of B and rate-recovery outputs of R beats; prog_cover reaches 10 of 11 at two beats |
 
