@@ -345,7 +345,9 @@ The four targets of the statement of work are given below with their limits.
        one to twelve message pages (small64, rate56, testcode, short256, small256 and
        gf256_n512 at n_m 8 to 32), posts Offload jobs on all four rings and changes
        their priorities, and fails when fewer than half of its commits land with a frame
-       in flight besides a held job
+       in flight besides a held job. The short runs of make test load one copy of a
+       one-page code per slot before the traffic, each full rewrite under traffic
+       changes the slot's field, and each commit waits for a frame in flight
      - On this release's RTL a 10,000-frame run of both builds was stopped before its
        end, at 8,000 frames (Offload) and 7,000 (Inline), with no lost, duplicated or
        mismatched frame up to then. Its count of commits with a frame in flight was not
