@@ -370,11 +370,11 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_regs | 1,006 | 146 | +560 | routed with this release's constraint, 1,331 cells, 171.5 um2: setup +353 (slow) and +588 (fast), hold +70 (slow) and +20 (fast), 0 DRC |
 | spb_dma | 23,289 | 3,187 + 2,013 in macros | +501 | routed, 24,436 cells, 3,355 um2 + 8 macros: setup +391 (slow) and +698 (fast), hold +68 (slow) and +12 (fast), 0 DRC |
 | spb_ring_fe | 32,993 (31,982 before the address stage and the rewrite count) | 4,342 | +303 at data pins, register to register +809 (-1,137 at the unbuffered reset pins) | not run |
-| spb_former_collect | 12,280 | not recorded | not recorded | not run |
-| spb_lane_links | 991 | not recorded | not recorded | not run |
-| spb_fb_writeback | 3,923 | not recorded | not recorded | not run |
-| spb_slot_control | 1,450 | not recorded | not recorded | not run |
-| spb_ecn_turn | 1,123 | not recorded | not recorded | not run |
+| spb_former_collect | 12,280 | 1,480 | +240 (register to register +1,275) | not run |
+| spb_lane_links | 991 | 97 | +556 (register to register +1,757) | not run |
+| spb_fb_writeback | 3,923 | 566 | +351 (register to register +1,557) | not run |
+| spb_slot_control | 1,450 | 147 | +464 (register to register +1,772) | not run |
+| spb_ecn_turn | 1,123 | 102 | +701 (register to register +1,742) | not run |
 | spb_burst_fe | 6,259 | 935 + 1,445 in macros | +542 | not run |
 | spb_encoder | 100,524 | 13,420 + 7,885 in macros | +842 | not run |
 | spb_enc_info | 4,437 | 592 | +1,080 | not run |
