@@ -94,15 +94,15 @@ The scripts (Python, shell, Tcl and make files) hold the lines below.
 
 | Folder | Scripts | Lines |
 | --- | --- | --- |
-| .ci/ | run | 151 |
-| dv/formal/mutants/ | prove.py | 135 |
-| dv/netlist/ | netlist.py | 827 |
-| dv/scripts/ | accuracy.py, bp_ref.py, check_codes.py, check_regs_header.py, elab.ys, formal.sh, h_check.py, lint.sh, model_vs_galois.py, mutants.py, run_coverage.py, run_model_selftest.py, run_tests.py, spb_code.py | 2,972 |
+| .ci/ | run | 149 |
+| dv/formal/mutants/ | prove.py | 141 |
+| dv/netlist/ | netlist.py | 494 |
+| dv/scripts/ | accuracy.py, bp_ref.py, check_codes.py, check_regs_header.py, ci_estimate.py, elab.ys, equiv.sh, formal.sh, h_check.py, lint.sh, model_vs_galois.py, mutants.py, run_coverage.py, run_model_selftest.py, run_tests.py, spb_code.py | 3,416 |
 | dv/tests/cases/ | gen_codes.py, gen_squash_code.py | 882 |
 | rtl/ | spb_fb_sched_rom.py | 158 |
-| syn/ | config.mk, flow.sh, hier.py, hier_model.tcl, hier_sta.tcl, report.tcl | 1,302 |
-| top folder | Makefile | 266 |
-| all | | 6,693 |
+| syn/ | config.mk, flow.sh, hier.py, hier_model.tcl, hier_sta.tcl, report.tcl | 1,207 |
+| top folder | Makefile | 273 |
+| all | | 6,720 |
 
 ## Testing
 
