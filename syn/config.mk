@@ -75,6 +75,15 @@ export HOLD_SLACK_MARGIN = 15
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
+# Units whose detailed routing did not converge at the common density
+# spb_vn_engine left 6,293 violations after the first routing pass at 40%
+# and 0.60, with no overflow in global routing, and routed with none at 30%
+# and 0.50.
+ifeq ($(DESIGN_NAME),spb_vn_engine)
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY    = 0.50
+endif
+
 # Pin-bound units
 # syn/flow.sh hands the floorplan the unit's pin count (SPB_PINS) and its
 # cell and macro area in um2 (SPB_AREA). Where the pins need more die edge
