@@ -75,10 +75,10 @@ export HOLD_SLACK_MARGIN = 15
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
-# Units whose detailed routing did not converge at the common density
-# spb_vn_engine left 6,293 violations after the first routing pass at 40%
-# and 0.60, with no overflow in global routing, and routed with none at 30%
-# and 0.50.
+# Units that need a lower density
+# spb_vn_engine left 6,293 violations after the first detailed-routing pass
+# at 40% and 0.60, with no overflow in global routing, and did not finish in
+# the layout time limit. At 30% and 0.50 it routed with none.
 ifeq ($(DESIGN_NAME),spb_vn_engine)
   export CORE_UTILIZATION = 30
   export PLACE_DENSITY    = 0.50
