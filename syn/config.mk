@@ -75,10 +75,11 @@ export HOLD_SLACK_MARGIN = 15
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
-# Units that need a lower density
-# spb_vn_engine left 6,293 violations after the first detailed-routing pass
-# at 40% and 0.60, with no overflow in global routing, and did not finish in
-# the layout time limit. At 30% and 0.50 it routed with none.
+# Lower density
+# spb_vn_engine did not finish detailed routing within the layout time limit
+# at 40% and 0.60 (6,293 violations after the first pass). At 30% and 0.50 it
+# routed clean, from 7,021 violations after the first pass to none after the
+# seventh. Whether 40% converges with more time was not tried again.
 ifeq ($(DESIGN_NAME),spb_vn_engine)
   export CORE_UTILIZATION = 30
   export PLACE_DENSITY    = 0.50

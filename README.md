@@ -343,7 +343,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_former_lane | 8,339 | 1,210 | +1,027 | routed: +636 setup, +21 hold, 0 DRC |
 | spb_sym_former | 119,248 | 16,809 | +999 | not run |
 | spb_gf_perm | 8,293 | 1,172 | +682 | routed on the RTL before the package GF multiply (9,872 cells, 1,319 um2: setup +332 (slow) and +740 (fast), hold +20 (slow) and +47 (fast), 0 DRC) |
-| spb_vn_engine | 17,859 | 2,493 | +832 (register to register +1,288) | stopped by the 3-hour layout limit in the second pass of detailed routing (6,293 violations after the first), while it ran at low priority beside the soak and CI; the RTL before the registered compare global-routes with no overflow on any layer (M2 34%, M3 34% used) |
+| spb_vn_engine | 17,322 | 2,470 | +832 (register to register +1,267) | routed at 30% utilization and 0.50 placement density (syn/config.mk), 20,333 cells: setup +500 (slow) and +950 (fast), hold +57.7 (slow) and +15.3 (fast), 0 DRC, 0 unrouted nets; 6,901 s on a loaded machine, detailed routing 76 min and 7.5 GB, 7,021 violations after its first pass and none after the seventh |
 | spb_vn_chain | 6,877 | 890 | +660 (register to register +1,640) | not run |
 | spb_vn_merge | 7,367 | 1,026 | +446 (register to register +1,354) | not run |
 | spb_vn_unit | 102,152 before the leaf modules, not re-run; glue with its sub-units as black boxes 27 cells, 2.6 um2 | 14,125 | +622 | not run |
