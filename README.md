@@ -347,7 +347,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_vn_chain | 6,877 | 890 | +660 (register to register +1,640) | not run |
 | spb_vn_merge | 7,367 | 1,026 | +446 (register to register +1,354) | not run |
 | spb_vn_unit | 102,152 before the leaf modules, not re-run; glue with its sub-units as black boxes 27 cells, 2.6 um2 | 14,125 | +622 | not run |
-| spb_decision | 18,527 | 2,759 | +1,117 (register to register +1,531) | global route with no overflow on any layer (M2 34%, M3 28% used), slack +724 after global route; detailed routing under way at release |
+| spb_decision | 18,527 | 2,759 | +1,117 (register to register +1,531) | routed with this release's constraint, 20,687 cells: setup +717 (slow) and +1,041 (fast), hold +47.4 (slow) and +14.8 (fast), 0 DRC, 0 unrouted nets; 2,757 s on two otherwise free cores, 6,141 violations after the first pass of detailed routing and none after the fifth |
 | spb_decision_queue | 5,584 | 771 + 1,873 in macros (8 fakeregfile_64x64) | +812 (register to register +1,340) | not run |
 | spb_dec_hold | 828 | 83 + 16 fakeregfile_128x64 | +556 | routed with this release's constraint, 3,176 cells, 208 um2 + 16 macros: setup +303 (slow) and +563 (fast), hold +73 (slow) and +3 (fast), 0 DRC |
 | spb_layer_sched (whole, 8 frames) | 315,822 | 44,529 + 28 fakeregfile_128x64 | +23 (register to register +843) | not run |
@@ -577,7 +577,7 @@ with their failure messages and do not fail `make test`.
 | Soak of 10,000 frames on this release's RTL not completed | make soak (COVERAGE=0) ran on this release's RTL beside other work and was stopped before its end: the Offload run had completed 8,000 frames (7,027,484 cycles) and the Inline run 7,000 (6,492,555 cycles), each without a lost, duplicated or mismatched frame and without a checker or watchdog failure, after about 2 hours and 55 minutes of the long runs. Because the run did not end, its count of commits with a frame in flight was not evaluated. At about 20 minutes per 1,000 frames on one core, 10,000 frames take about 3.5 hours per build, so SOAK_TIMEOUT is 21,600 s. Earlier, 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release. In that Inline run no commit under traffic had six or more pages. |
 | Descriptor fetch takes one more cycle | spb_ring_fe computes a descriptor's address in a cycle of its own after the ring pick, which moved its worst data-pin path before placement from +122 to +303 ps (make synth UNIT=spb_ring_fe, 32,993 cells; the figure leaves out the reset pins, as in the row below). Each descriptor fetch takes one cycle more; the test-code throughput tests of make test pass with it (figures under Measured Results). |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
-| Layout of most units not run | make pnr over the whole of syn/units.txt has not run. On this release's RTL with its constraint (clock uncertainty, input drive and output load), spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>), and so did spb_vn_engine at a lower density and spb_regs again with the zero input minimum delay and the 15 ps hold margin. spb_former_write, which missed fast-corner hold by 2.0 ps before the hold margin, was not laid out again. spb_enc_solve reached detailed routing in 85 minutes on a loaded machine (macro placement 9 minutes, global placement 9, clock tree 6, pin access within the global-route step 21) and was then stopped by the kernel's out-of-memory handler at 10.5 GB, with 1,541 violations halfway through its first pass; spb_decision was stopped the same way at 6.9 GB in its second pass (6,141 violations after the first), because three layouts shared 24 GB with simulation builds. DECISION_PLACEHOLDER None of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2), spb_fb_out, spb_harq_ctl, spb_ring_fe or the reduced spb_msg_mem has been laid out on this RTL. The glue of a split unit is not laid out: spb_encoder keeps 894 cells outside its sub-units, spb_profile_mgr 276, spb_layer_sched 44 and the others 66 or fewer (Implementation). |
+| Layout of most units not run | make pnr over the whole of syn/units.txt has not run. On this release's RTL with its constraint (clock uncertainty, input drive and output load), spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>), and so did spb_vn_engine at a lower density and spb_regs again with the zero input minimum delay and the 15 ps hold margin. spb_former_write, which missed fast-corner hold by 2.0 ps before the hold margin, was not laid out again. spb_enc_solve reached detailed routing in 85 minutes on a loaded machine (macro placement 9 minutes, global placement 9, clock tree 6, pin access within the global-route step 21) and was then stopped by the kernel's out-of-memory handler at 10.5 GB, with 1,541 violations halfway through its first pass; spb_decision was stopped the same way at 6.9 GB in its second pass, because three layouts shared 24 GB with simulation builds, and then routed clean at the common density when run again alone. None of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2), spb_fb_out, spb_harq_ctl, spb_ring_fe or the reduced spb_msg_mem has been laid out on this RTL. The glue of a split unit is not laid out: spb_encoder keeps 894 cells outside its sub-units, spb_profile_mgr 276, spb_layer_sched 44 and the others 66 or fewer (Implementation). |
 | Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops, register to register +1,273; spb_ring_fe: -1,137 ps at the set pin of a fetch state flop, register to register +809). The layout buffers the reset. |
 | Thin hold margins and the port reference | Before the 15 ps hold margin of syn/config.mk, fast-corner hold on macro inputs was +12 ps (spb_dma), +3.1 ps (spb_dec_hold) and -2.0 ps (spb_former_write, which failed), because the flow repaired hold only to zero. With the margin, spb_regs routed with +9.7 to +11.0 ps at the fast corner (make pnr UNIT=spb_regs, two runs), so the routed parasitics still take part of the margin back; the three units above were not laid out again. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
