@@ -16,14 +16,14 @@ coverage_off -file "*rtl/spb_offload_cpl.sv" -lines 192          // default: beg
 coverage_off -file "*rtl/spb_offload_queue.sv" -lines 274        // default: begin
 coverage_off -file "*rtl/spb_offload_stream.sv" -lines 317       // default: begin
 coverage_off -file "*rtl/spb_output.sv" -lines 185               // default: begin
-coverage_off -file "*rtl/spb_ring_cq.sv" -lines 261              // default: begin
+coverage_off -file "*rtl/spb_ring_cq.sv" -lines 276              // default: begin
+coverage_off -file "*rtl/spb_ring_fe.sv" -lines 364              // default: begin
 coverage_off -file "*rtl/spb_router_enc.sv" -lines 342           // default: begin
 coverage_off -file "*rtl/spb_slot_control.sv" -lines 110         // default: begin
 
 // Default arm of a case over every encoding of its state, never taken
 coverage_off -file "*rtl/spb_job_router.sv" -lines 385           // default: begin
 coverage_off -file "*rtl/spb_prof_ctl.sv" -lines 218             // default:    edge_state_q <= ED_IDLE;
-coverage_off -file "*rtl/spb_ring_fe.sv" -lines 352              // default: begin
 
 // Default arm of a case over every encoding of the access target, never taken
 coverage_off -file "*rtl/spb_regs.sv" -lines 329                 // default: begin
