@@ -287,8 +287,8 @@ named.
 | First access after a reset that cut traffic (reads waiting for data, writes waiting for responses, a W beat offered, a burst or an output packet in mid-transfer, a random point) | pass on both builds: APB completes in the second cycle without wait states, the Inline header beat is taken in the second cycle and ends as BAD_PROFILE, Offload keeps RREADY and BREADY high and issues nothing before the next doorbell | make test (reset_cut_first_access_offload, reset_cut_first_access_inline) |
 | Corner cases: commit over a frame in mid-iteration, maximum puncturing with erased symbols, HARQ saturation, step budget short of n_m | pass on both builds; 180 of 192 LLRs saturated after four transmissions; 340 of 2,979 (Inline) and 525 of 4,560 (Offload) check steps short of n_m | make test (corner_*) |
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
-| Formal proofs (22 checks) | reference counts, validation, per-ring completion order, sorter output (also over GF(256) with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26 (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 128 data beats, bound reached at 32), an Inline job issued within 53 with bursts and rate-recovery outputs of up to 16 beats (k-induction depth 2; 11 at two beats, 10 reached); encoder scans at least 5 cycles apart (depth 2). 429 s wall with FORMAL_JOBS=2 in the clean-clone run | make formal |
-| Mutants (deliberate test bugs on copies) | 30 rows: 24 caught by their tests (M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M028, M030 and M012 left the table as lines gone, and M036, M037 and M038 were drawn for them and run alone (mutants.py run --ids) before CI; the miter of M010 follows the VN engine's lookup stage and was proved again (prove.py M010) | .ci/run (mutants.py run, prove.py) |
+| Formal proofs (24 checks) | reference counts, validation, per-ring completion order and no completion record written to an index software has not released (rings of 4 to 4,096 entries), page ownership and job order of the page allocator with its page return (4 pages, 4 frames, complete k-induction, depth 4), sorter output (also over GF(256) with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26, also when CQ_TAIL is an index being rewritten (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 128 data beats, bound reached at 32), an Inline job issued within 53 with bursts and rate-recovery outputs of up to 16 beats (k-induction depth 2; 11 at two beats, 10 reached); encoder scans at least 5 cycles apart (depth 2). 542 s wall in the 2-core clean-clone run, one check at a time beside make test | make formal |
+| Mutants (deliberate test bugs on copies) | 31 rows: 25 caught by their tests (M006, M014, M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M030, retired earlier as a line gone although its line had moved into spb_offload_stream.sv, was restored there by the relocate command and is caught; M023 and M026 were relocated after the completion-queue changes and are caught | .ci/run (mutants.py run, prove.py) |
 | Line and branch coverage of rtl/ | 99.5% of line points (1,505 of 1,513) and 99.2% of branch points (2,249 of 2,268) after the listed exclusions; 154 of 155 cover points hit, the full VN order queue listed as a known miss | make coverage |
 | CI steps, clean clone, 8 cores, two of them running the 10,000-frame soak of both builds and layouts running at low priority | lint 78 s, elab 335 s (both builds side by side), test 2,380 s (240 passed, 4 known, 0 failed), coverage 8 s, mutant table 0 s, then side by side formal 429 s (22 checks, two at a time), mutants 425 s (24 rows killed, 6 equivalent rows not simulated) and mutant proofs 338 s (6 proved); 3,237 s in all | .ci/run |
 
@@ -575,7 +575,7 @@ with their failure messages and do not fail `make test`.
 | Information rate at 480 MHz rests on synthesis before placement | The test code carries 768 information bits per codeword, so 3,319.2 cycles per codeword at the Offload top over 20 frames (make measure, throughput_testcode_offload) gives 111.1 Mbit/s at 480 MHz. The tops meet 480 MHz in synthesis before placement only. |
 | Rows above degree 4 take longer than n_m cycles | Six check engines cannot take a degree-12 row every n_m cycles: 641.4 cycles per row at n_m = 32 (fb_unit_interval_long). No target applies to them. |
 | Soak of 10,000 frames on this release's RTL not completed | make soak (COVERAGE=0) ran on this release's RTL beside other work and was stopped before its end: the Offload run had completed 8,000 frames (7,027,484 cycles) and the Inline run 7,000 (6,492,555 cycles), each without a lost, duplicated or mismatched frame and without a checker or watchdog failure, after about 2 hours and 55 minutes of the long runs. Because the run did not end, its count of commits with a frame in flight was not evaluated. At about 20 minutes per 1,000 frames on one core, 10,000 frames take about 3.5 hours per build, so SOAK_TIMEOUT is 21,600 s. Earlier, 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release. In that Inline run no commit under traffic had six or more pages. |
-| Descriptor fetch takes one more cycle | spb_ring_fe computes a descriptor's address in a cycle of its own after the ring pick, which moved its worst data-pin path before placement from +122 to +303 ps (make synth UNIT=spb_ring_fe, 32,993 cells; the figure leaves out the reset pins, as in the row below). Each descriptor fetch takes one cycle more; the test-code throughput tests of make test pass with it (figures under Measured Results). |
+| Descriptor fetch takes one more cycle | spb_ring_fe computes a descriptor's address in a cycle of its own after the ring pick, which moved its worst data-pin path before placement from +122 to +303 ps (make synth UNIT=spb_ring_fe, 32,993 cells; the figure leaves out the reset pins, as in the row below). Each descriptor fetch takes one cycle more; the test-code throughput figures of make test are unchanged with it (3,311.7, 3,301.1 and 3,308.9 cycles per codeword at the Offload top). |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
 | Layout of most units not run | make pnr over the whole of syn/units.txt has not run. On this release's RTL with its constraint (clock uncertainty, input drive and output load), spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>), and so did spb_vn_engine at a lower density and spb_regs again with the zero input minimum delay and the 15 ps hold margin. spb_former_write, which missed fast-corner hold by 2.0 ps before the hold margin, was not laid out again. spb_enc_solve reached detailed routing in 85 minutes on a loaded machine (macro placement 9 minutes, global placement 9, clock tree 6, pin access within the global-route step 21) and was then stopped by the kernel's out-of-memory handler at 10.5 GB, with 1,541 violations halfway through its first pass; spb_decision was stopped the same way at 6.9 GB in its second pass, because three layouts shared 24 GB with simulation builds, and then routed clean at the common density when run again alone. None of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2), spb_fb_out, spb_harq_ctl, spb_ring_fe or the reduced spb_msg_mem has been laid out on this RTL. The glue of a split unit is not laid out: spb_encoder keeps 894 cells outside its sub-units, spb_profile_mgr 276, spb_layer_sched 44 and the others 66 or fewer (Implementation). |
 | Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops, register to register +1,273; spb_ring_fe: -1,137 ps at the set pin of a fetch state flop, register to register +809). The layout buffers the reset. |
