@@ -224,7 +224,29 @@ e2e_large_frames_offload and e2e_large_frames_inline stay in make test at full l
 With the moves above, the Inline one is the only top-level test of the Inline build that
 decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
 
-CI_TIMING_PLACEHOLDER
+Two clean-clone runs of `.ci/run` on this release's RTL measured the aims of half an hour
+on 8 cores and 100 minutes on 2. The 8-core run took 1,097 s (18 minutes) on the whole
+machine with nothing else running. The 2-core run (`taskset -c 0,1 bash .ci/run`) took
+4,124 s (69 minutes) while the other six cores ran another CI run and a layout. Its
+coverage step failed on two exclusions of dv/coverage/coverage.vlt whose lines the
+completion-queue change had moved, and it passed on the same data once they were
+corrected; the 8-core run is on the corrected tree. Package installation is included in
+both. The table below gives each step; lint and elab run beside make test at low
+priority, and make formal and prove.py beside it at normal priority.
+
+| Step | 8 cores (measured) | 2 cores (measured) |
+| --- | --- | --- |
+| lint | 343 s, beside make test | 933 s, beside make test |
+| elab | 713 s, beside make test | 1,571 s, beside make test |
+| formal | 213 s, beside make test | 542 s, beside make test |
+| mutant proofs | 142 s, beside make test | 225 s, beside make test |
+| make test | 1,003 s (262 passed, 6 known, 0 failed) | 3,955 s (262 passed, 6 known, 0 failed) |
+| coverage | 4 s | 4 s (failed, see above) |
+| mutant table and mutant run | 87 s (25 killed, 6 equivalent rows not simulated) | 161 s |
+| total | 1,097 s (18 minutes) | 4,124 s (69 minutes) |
+
+`dv/scripts/ci_estimate.py` replays the scheduling of make test and the CI lanes over the
+CPU seconds of dv/tests/test_seconds.txt; it gives 1,044 s on 8 cores and 4,133 s on 2.
 
 The unit testbenches compile at -O1 with their construction code at -O0, as the tops
 do, because -O2 costs far more to build and gains little or nothing in the tests. The
@@ -289,8 +311,8 @@ named.
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
 | Formal proofs (24 checks) | reference counts, validation, per-ring completion order and no completion record written to an index software has not released (rings of 4 to 4,096 entries), page ownership and job order of the page allocator with its page return (4 pages, 4 frames, complete k-induction, depth 4), sorter output (also over GF(256) with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26, also when CQ_TAIL is an index being rewritten (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 128 data beats, bound reached at 32), an Inline job issued within 53 with bursts and rate-recovery outputs of up to 16 beats (k-induction depth 2; 11 at two beats, 10 reached); encoder scans at least 5 cycles apart (depth 2). 542 s wall in the 2-core clean-clone run, one check at a time beside make test | make formal |
 | Mutants (deliberate test bugs on copies) | 31 rows: 25 caught by their tests (M006, M014, M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M030, retired earlier as a line gone although its line had moved into spb_offload_stream.sv, was restored there by the relocate command and is caught; M023 and M026 were relocated after the completion-queue changes and are caught | .ci/run (mutants.py run, prove.py) |
-| Line and branch coverage of rtl/ | 99.5% of line points (1,505 of 1,513) and 99.2% of branch points (2,249 of 2,268) after the listed exclusions; 154 of 155 cover points hit, the full VN order queue listed as a known miss | make coverage |
-| CI steps, clean clone, 8 cores, two of them running the 10,000-frame soak of both builds and layouts running at low priority | lint 78 s, elab 335 s (both builds side by side), test 2,380 s (240 passed, 4 known, 0 failed), coverage 8 s, mutant table 0 s, then side by side formal 429 s (22 checks, two at a time), mutants 425 s (24 rows killed, 6 equivalent rows not simulated) and mutant proofs 338 s (6 proved); 3,237 s in all | .ci/run |
+| Line and branch coverage of rtl/ | 99.5% of line points (1,513 of 1,520) and 99.2% of branch points (2,269 of 2,288) after the listed exclusions; 161 of 162 cover points hit, the full VN order queue listed as a known miss | make coverage (8-core clean-clone run of .ci/run) |
+| CI steps, clean clone | 1,097 s on 8 cores, 4,124 s on 2 cores (Testing) | .ci/run |
 
 The decoder core and the tops decode the test code at the same rate. In every
 throughput run a frame takes about 6,580 cycles from its first to its last edge at the
@@ -587,6 +609,6 @@ with their failure messages and do not fail `make test`.
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
 | Mutant proof M020 keeps assumptions on its surroundings | The miters start from reset without assumptions on internal state. M020 still assumes edge-table and GF-table response timing and table contents, which the encoder checker asserts in simulation; M013 assumes rows of at least two edges, which validation enforces. |
 | Formal bounds at small settings | The progress bounds count only cycles in which the environment offers what the unit waits on, so they bound a unit's own delay, not how long its neighbours stall. The Inline issue bound is a complete k-induction proof at JOB_DEPTH = 2 with bursts and rate-recovery outputs of at most 16 beats, where it is 53 counted cycles. The induction slows as bursts grow (32 beats took about 119 s, 64 beats did not finish in 300 s), so bursts of full length are not proved, and its checker keeps the issue bound for windows with every port ready. Its rate-recovery and burst-buffer rules are written from the ports. The output packet bound is proved for every bit count of the result port. The completion-ring proofs take rings of 4 to 4,096 completion entries, with CQ_BASE and CQ_SIZE written only while the ring is stopped, so a ring of 2 entries is left to simulation (probe_ring_sizes_offload). The sorter saturation proof runs at n_m = 8 over GF(256). |
-| CI over its aims | The clean-clone run of this release took 3,237 s on 8 cores, two of which ran the soak (make test 2,380 s), and the replay for 2 cores gives about 119 minutes (Testing section), against half an hour and 100 minutes; CI is cut at 120 minutes. make test is bound by CPU time: the two top models take about 950 s of CPU time each to build, and the top-level tests run at a few hundred cycles per second. About half of the simulator's CPU time goes to the check engines of the eight FB units, which are evaluated in every cycle, idle or not (perf on throughput_testcode_offload: FB units 48%, VN units 20%, harness and model under 1%). Not done yet: sharing the FB unit model between the two tops, shorter short soaks (their profile loading takes most of their cycles), shorter reset_cut_first_access and status_idle_fetch tests, and a measurement on 2 cores. |
+| CI time on 2 cores measured beside other work | The 2-core run of .ci/run (4,124 s, Testing) ran on two pinned cores while the other six ran another CI run and a layout, so it shared memory bandwidth; it has not been repeated on a machine of two cores. The top-level tests run at a few hundred cycles per second, and about half of the simulator time goes to the check engines of the eight FB units, which are evaluated in every cycle. |
 | Verible layout | Verible aligns each comment-separated group of a port list on its own and cannot express continuation lines that start with the operator or aligned typedef names, so the RTL follows Verible's layout. |
 | Repeated port lists | The duplicate finder pairs the two tops' signal declarations, the I/O blocks' port lists, testbench instance connections, the thin per-macro simulation wrappers, the environment of the two completion-queue proofs, the read and write round-robin picks of spb_dma, the port list of spb_offload_seq with that of spb_offload_stream, the port list of spb_profile_mgr with that of spb_prof_ctl, which each passes through, and the set-up lines of the probe tests. |
