@@ -698,14 +698,13 @@ README, Measured Results.
        errors free and are complete k-induction proofs (Section 7.1)
      - passes
    * - 30 mutants
-     - 24 caught, 6 proved equivalent, none waived
+     - 31 rows (M030 restored at its moved line), 25 caught, 6 proved equivalent, none
+       waived
      - passes
    * - CI within half an hour
-     - Estimated at about 39 minutes on 8 free cores and 140 minutes on 2 (README,
-       Testing). The last clean-clone run of .ci/run took 3,852 s, 2,962 s of it in make
-       test, on 8 cores shared with make synth and three layouts. No whole run has been
-       timed on a free machine
-     - listed miss
+     - A clean-clone run of .ci/run took 1,097 s on 8 free cores (make test 1,003 s) and
+       4,124 s on 2 pinned cores beside other work (make test 3,955 s), README, Testing
+     - passes
    * - make synth of the full design at 480 MHz
      - Both tops synthesized block by block and timed linked in OpenSTA with positive
        slack (README, Measured Results), before placement, with the lane blocks as
