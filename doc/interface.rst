@@ -354,12 +354,12 @@ Bits     Field               Meaning
 
 Each slot keeps a generation counter, 0 after reset, that increments by one, modulo
 256, at every commit, so the first commit gives generation 1. Completions report the
-generation of their job's copy, and jobs on a slot never committed report 0. LAYERS
-reads 0 unless the shadow is GOOD. shadow_cause and active_cause read 0 unless that copy
-is BAD. Writes to the read-only registers STATUS, REFCNT and LAYERS are ignored without
-PSLVERR, and CMD reads as 0. An EDGE_DATA access with
-EDGE_PTR at or above 2,728 completes with PSLVERR and does not increment. A header or
-edge write to a shadow in state GOOD or BAD returns it to DIRTY.
+generation of their job's copy, and jobs on a slot never committed report 0. LAYERS,
+and the link bits (31:20) of an EDGE_DATA read, read 0 unless the shadow is GOOD.
+shadow_cause and active_cause read 0 unless that copy is BAD. Writes to the read-only
+registers STATUS, REFCNT and LAYERS are ignored without PSLVERR, and CMD reads as 0. An
+EDGE_DATA access with EDGE_PTR at or above 2,728 completes with PSLVERR and does not
+increment. A header or edge write to a shadow in state GOOD or BAD returns it to DIRTY.
 
 3.3 Ring registers (Offload)
 ----------------------------

@@ -120,7 +120,7 @@ module spb_prof_ctl
       view_dirty[s]  = copy_state_q[shadow] == SHADOW_DIRTY;
       view_full[s]   = slot_edge_ptr_q[s] >= EDGE_PTR_W'(unsigned'(E_MAX));
       view_refcnt[s] = {16'd0, copy_count_q[shadow], copy_count_q[active]};
-      view_layers[s] = copy_derived_q[shadow].layers;
+      view_layers[s] = (copy_state_q[shadow] == SHADOW_GOOD) ? copy_derived_q[shadow].layers : '0;
 
       view_status[s]        = '0;
       view_status[s][7:0]   = slot_gen_q[s];
@@ -196,7 +196,9 @@ module spb_prof_ctl
   logic [COPY_W-1:0]        edge_copy_q;
   logic [ETAB_AW-1:0]       edge_addr_q;
   logic [LANE_W-1:0]        edge_lane_q;
+  logic                     edge_linked_q;
   etab_entries_t            edge_word_q;
+  logic [EDGE_ENTRY_W-1:0]  edge_entry;
 
   assign edge_done    = edge_state_q == ED_DONE;
   assign edge_dirty   = edge_done && rbus_req.write;
@@ -205,6 +207,15 @@ module spb_prof_ctl
   assign edge_copy    = edge_copy_q;
   assign edge_addr    = edge_addr_q;
   assign edge_word    = spb_etab_word_t'(edge_word_q);
+
+  // Links in the table are those of the last validation, so a read shows them
+  // only while that validation stands.
+  always_comb begin
+    edge_entry = edge_word_q[edge_lane_q];
+    if (!edge_linked_q) begin
+      edge_entry[EDGE_ENTRY_W-1:EDGE_SW_BITS] = '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,6 +237,7 @@ module spb_prof_ctl
       edge_copy_q <= reg_shadow;
       edge_addr_q <= slot_edge_ptr_q[reg_slot][EDGE_PTR_W-1:LANE_W];
       edge_lane_q <= slot_edge_ptr_q[reg_slot][LANE_W-1:0];
+      edge_linked_q <= copy_state_q[reg_shadow] == SHADOW_GOOD;
     end
     if (edge_state_q == ED_CAPTURE) begin
       edge_word_q <= etab_entries_t'(edge_ram_rdata);
@@ -278,7 +290,7 @@ module spb_prof_ctl
     rbus_rsp.err   = 1'b0;
     if (edge_done) begin
       rbus_rsp.ready = 1'b1;
-      rbus_rsp.rdata = rbus_req.write ? '0 : edge_word_q[edge_lane_q];
+      rbus_rsp.rdata = rbus_req.write ? '0 : edge_entry;
     end else if (reg_new && !edge_start) begin
       rbus_rsp.ready = 1'b1;
       rbus_rsp.err   = reg_bad;

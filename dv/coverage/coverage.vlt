@@ -23,7 +23,7 @@ coverage_off -file "*rtl/spb_slot_control.sv" -lines 110         // default: beg
 
 // Default arm of a case over every encoding of its state, never taken
 coverage_off -file "*rtl/spb_job_router.sv" -lines 385           // default: begin
-coverage_off -file "*rtl/spb_prof_ctl.sv" -lines 218             // default:    edge_state_q <= ED_IDLE;
+coverage_off -file "*rtl/spb_prof_ctl.sv" -lines 229             // default:    edge_state_q <= ED_IDLE;
 
 // Default arm of a case over every encoding of the access target, never taken
 coverage_off -file "*rtl/spb_regs.sv" -lines 329                 // default: begin
