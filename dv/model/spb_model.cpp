@@ -407,7 +407,7 @@ Profile SlotModel::build_profile(const Copy& copy) const {
   p.name = "slot" + std::to_string(slot_);
   for (int r = 0; r < HDR_COUNT; ++r) apply_header_reg(p, r, copy.regs[r]);
   const int count = std::min(p.edges, kEMax);
-  for (int e = 0; e < count; ++e) p.entry.push_back(copy.table[e] & 0xFFFFFu);
+  for (int e = 0; e < count; ++e) p.entry.push_back(copy.table[e] & kEdgeSwMask);
   return p;
 }
 
@@ -453,7 +453,7 @@ ApbResult SlotModel::write(uint32_t offset, uint32_t data) {
       return res;
     case SREG_EDGE_DATA:
       if (busy || edge_ptr_ >= uint32_t(kEMax)) return res.error = true, res;
-      sh.table[edge_ptr_] = data & 0xFFFFFu;
+      sh.table[edge_ptr_] = data & kEdgeSwMask;
       sh.known[edge_ptr_] = 0xFFFFFFFFu;
       sh.state = SHADOW_DIRTY;
       ++edge_ptr_;
@@ -500,10 +500,14 @@ ApbResult SlotModel::read(uint32_t offset) {
       }
       res.rdata = sh.table[edge_ptr_] & sh.known[edge_ptr_];
       res.known = sh.known[edge_ptr_];
+      if (sh.state != SHADOW_GOOD) {
+        res.rdata &= kEdgeSwMask;
+        res.known |= ~kEdgeSwMask;
+      }
       ++edge_ptr_;
       return res;
     case SREG_LAYERS:
-      res.rdata = uint32_t(sh.layers & 0x3FF);
+      res.rdata = sh.state == SHADOW_GOOD ? uint32_t(sh.layers & 0x3FF) : 0;
       return res;
     default:
       res.error = true;
@@ -528,7 +532,7 @@ void SlotModel::finish_validation() {
       sh.table[e] = sh.der.entry[e];
       sh.known[e] = 0xFFFFFFFFu;
     } else {
-      sh.known[e] &= 0x000FFFFFu;
+      sh.known[e] &= kEdgeSwMask;
     }
   }
   validate_done_ = true;

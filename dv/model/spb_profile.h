@@ -26,6 +26,8 @@ constexpr int kColDegMax   = 4;
 constexpr int kRowsPerLayer = 8;
 constexpr int kDepDepth    = 4;
 
+constexpr uint32_t kEdgeSwMask = 0x000FFFFFu;   // entry bits written by software
+
 constexpr int kEtabDepth    = 384;
 constexpr int kEtabCwtBase  = 344;
 constexpr int kEtabMaskBase = 352;

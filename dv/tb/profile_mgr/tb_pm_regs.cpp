@@ -747,6 +747,93 @@ void test_shadow_free(Bench& b) {
 }
 
 // -----------------------------------------------------------------------------
+// Derived data of a shadow that is not GOOD
+// -----------------------------------------------------------------------------
+// LAYERS and the link bits of EDGE_DATA show the last validation only while
+// the shadow is GOOD; each state is read against fixed values, not the model.
+void test_shadow_derived(Bench& b) {
+  auto score = start(b);
+  const spb::Profile prof = load_case("small64.prof");
+  const spb::Derived der = spb::validate(prof);
+  if (der.cause != spb::PROF_OK || der.layers < 2) fail("small64.prof is not a good profile of several layers");
+  int linked = -1;
+  for (int e = 0; e < prof.edges && linked < 0; ++e)
+    if (der.entry[e] >> 20) linked = e;
+  if (linked < 0) fail("small64.prof has no edge with a non-zero link");
+  const int slot = 5;
+
+  auto state_name = [](int state) {
+    static const char* const names[] = {"DIRTY", "VALIDATING", "GOOD", "BAD"};
+    return names[state & 3];
+  };
+  auto expect_derived = [&](int want_state, const char* when, bool table_written = true) {
+    const int state = shadow_state(b.slot_status(slot));
+    if (state != want_state) fail("%s: shadow %s, %s expected", when, state_name(state), state_name(want_state));
+    const bool good = state == SPB_SHADOW_GOOD;
+    const uint32_t layers = b.slot_rd(slot, SPB_SLOT_LAYERS);
+    if (layers != (good ? uint32_t(der.layers) : 0u))
+      fail("%s: LAYERS reads %u while the shadow is %s", when, layers, state_name(state));
+    b.slot_wr(slot, SPB_SLOT_EDGE_PTR, uint32_t(linked));
+    const uint32_t entry = b.slot_rd(slot, SPB_SLOT_EDGE_DATA);
+    const uint32_t want = good ? der.entry[linked] : (prof.entry[linked] & spb::kEdgeSwMask);
+    const uint32_t mask = table_written ? 0xFFFFFFFFu : ~spb::kEdgeSwMask;
+    if ((entry & mask) != (want & mask))
+      fail("%s: EDGE_DATA %d reads 0x%08x while the shadow is %s, 0x%08x expected", when, linked, entry,
+           state_name(state), want);
+  };
+
+  // GOOD after the first validation
+  expect_derived(SPB_SHADOW_DIRTY, "after reset", false);
+  b.load(slot, prof);
+  expect_derived(SPB_SHADOW_DIRTY, "after loading");
+  validate(b, slot);
+  expect_derived(SPB_SHADOW_GOOD, "after validation");
+
+  // VALIDATING again: LAYERS read between two STATUS reads that both show it
+  b.slot_wr(slot, SPB_SLOT_CMD, SPB_SLOT_CMD_VALIDATE);
+  int sandwiched = 0;
+  for (;;) {
+    const int before = shadow_state(b.slot_status(slot));
+    const uint32_t layers = b.slot_rd(slot, SPB_SLOT_LAYERS);
+    const int after = shadow_state(b.slot_status(slot));
+    if (before != SPB_SHADOW_VALIDATING || after != SPB_SHADOW_VALIDATING) break;
+    if (layers != 0) fail("LAYERS reads %u while the shadow is VALIDATING after a GOOD validation", layers);
+    ++sandwiched;
+  }
+  if (sandwiched == 0) fail("no LAYERS read fell inside the second validation");
+  b.wait_validate(slot);
+  expect_derived(SPB_SHADOW_GOOD, "after the second validation");
+
+  // DIRTY after a header write of the old value, then after an edge write
+  b.slot_wr(slot, SPB_SLOT_DECODE, spb::header_regs(prof)[spb::HDR_DECODE]);
+  expect_derived(SPB_SHADOW_DIRTY, "after a DECODE write to a GOOD shadow");
+  validate(b, slot);
+  expect_derived(SPB_SHADOW_GOOD, "after validation of the rewritten header");
+  b.slot_wr(slot, SPB_SLOT_EDGE_PTR, 0);
+  b.slot_wr(slot, SPB_SLOT_EDGE_DATA, prof.entry[0]);
+  expect_derived(SPB_SHADOW_DIRTY, "after an EDGE_DATA write to a GOOD shadow");
+
+  // BAD: one row more than the table holds
+  spb::Profile bad = prof;
+  bad.mrows += 1;
+  b.write_header(slot, bad);
+  if (spb::validate(bad).cause != spb::PROF_ROW_COUNT) fail("the bad header does not fail ROW_COUNT in the model");
+  validate(b, slot);
+  expect_derived(SPB_SHADOW_BAD, "after validation of a bad header");
+
+  // A commit leaves the old GOOD active copy behind as the shadow
+  b.write_header(slot, prof);
+  validate(b, slot);
+  commit(b, slot);
+  b.load(slot, prof);
+  validate(b, slot);
+  commit(b, slot);
+  expect_derived(SPB_SHADOW_GOOD, "after a commit over a GOOD active copy");
+  note("%d LAYERS reads during validation, %llu APB accesses checked", sandwiched,
+       (unsigned long long)score->apb_checked);
+}
+
+// -----------------------------------------------------------------------------
 // Commit generations
 // -----------------------------------------------------------------------------
 void test_generation(Bench& b) {

@@ -26,6 +26,7 @@ void test_ready_registered(Bench& b);
 void test_shadow_free(Bench& b);
 void test_release_race(Bench& b);
 void test_generation(Bench& b);
+void test_shadow_derived(Bench& b);
 
 namespace {
 
@@ -939,6 +940,7 @@ const std::vector<TestEntry>& tests() {
       {"pm_shadow_free", test_shadow_free},
       {"pm_release_race", test_release_race},
       {"pm_generation", test_generation},
+      {"pm_shadow_derived", test_shadow_derived},
       {"pm_reset_mid", test_reset_mid},
       {"pm_serial", test_serial},
       {"pm_et_ports", test_et_ports},
