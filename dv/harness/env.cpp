@@ -99,11 +99,18 @@ void Env::write_profile(int s, const spb::Profile& prof) {
 
 // Returns the profile cause the design reported
 int Env::validate(int s, uint64_t max_cycles) {
+  request_validation(s);
+  return await_validation(s, max_cycles);
+}
+
+void Env::request_validation(int s) {
   apb.wr(SPB_VALIDATE_DONE, 1u << s);
   validate_done_expect &= ~(1u << s);
   const ApbResult cmd = slot_write(s, SPB_SLOT_CMD, SPB_SLOT_CMD_VALIDATE);
   if (cmd.error) fail("slot %d: VALIDATE refused", s);
+}
 
+int Env::await_validation(int s, uint64_t max_cycles) {
   const uint64_t start = bench.cycle();
   while (!(apb.rd(SPB_VALIDATE_DONE) >> s & 1)) {
     if (bench.cycle() - start > max_cycles)

@@ -77,6 +77,8 @@ class Env {
   // Profiles
   void write_profile(int s, const spb::Profile& prof);
   int validate(int s, uint64_t max_cycles = 200000);
+  void request_validation(int s);
+  int await_validation(int s, uint64_t max_cycles = 200000);
   void commit(int s);
   void load(int s, const spb::Profile& prof);
   void clear_w1c();

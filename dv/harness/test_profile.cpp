@@ -92,6 +92,10 @@ spb::Profile bad_profile(const spb::Profile& good, int cause) {
   return p;
 }
 
+const char* const kShadowStateName[] = {"DIRTY", "VALIDATING", "GOOD", "BAD"};
+
+int shadow_state(uint32_t status) { return int(SPB_GET(status, SPB_SLOT_STATUS_SHADOW_STATE)); }
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -193,6 +197,125 @@ SPB_TEST(profile_load, 3000000) {
     env.check_slot(s, strf("slot %d after a queued validation", s));
   }
   if (!(apb.rd(SPB_STATUS) & SPB_STATUS_IDLE)) fail("STATUS.IDLE clear after every validation ended");
+}
+
+// -----------------------------------------------------------------------------
+// Derived data of a shadow that is not GOOD
+// -----------------------------------------------------------------------------
+SPB_TEST(profile_shadow_derived, 1000000) {
+  Env env(bench);
+  Apb& apb = env.apb;
+  bench.reset();
+  const int slot = 2;
+  const spb::Profile& prof = case_profile("rate56");
+  const spb::Derived der = spb::validate(prof);
+  if (der.cause != spb::PROF_OK || der.layers < 3)
+    fail("rate56: the model finds cause %s and %d layers, a good profile of three or more expected",
+         spb::prof_cause_name(der.cause), der.layers);
+  int linked = -1;
+  for (int e = 0; e < prof.edges && linked < 0; ++e)
+    if (der.entry[e] >> 20) linked = e;
+  if (linked < 0) fail("rate56: the model derives no non-zero link");
+  const int rewritten = linked == 0 ? 1 : 0;
+  const auto regs = spb::header_regs(prof);
+
+  // LAYERS and the linked entry checked against the rule, then through the slot model
+  auto check_derived = [&](int state, const std::string& when, bool table_written = true) {
+    const int seen = shadow_state(apb.rd(reg::slot(slot, SPB_SLOT_STATUS)));
+    if (seen != state)
+      fail("%s: shadow_state reads %s, %s expected", when.c_str(), kShadowStateName[seen], kShadowStateName[state]);
+    const bool good = state == SPB_SHADOW_GOOD;
+
+    const uint32_t layers = apb.rd(reg::slot(slot, SPB_SLOT_LAYERS));
+    const uint32_t want_layers = good ? uint32_t(der.layers) : 0u;
+    if (layers != want_layers)
+      fail("%s: LAYERS reads %u while the shadow is %s, %u expected", when.c_str(), layers, kShadowStateName[state],
+           want_layers);
+
+    env.slot_write(slot, SPB_SLOT_EDGE_PTR, uint32_t(linked));
+    const uint32_t entry = apb.rd(reg::slot(slot, SPB_SLOT_EDGE_DATA));
+    const uint32_t want_entry = good ? der.entry[linked] : prof.entry[linked] & spb::kEdgeSwMask;
+    const uint32_t mask = table_written ? 0xFFFFFFFFu : ~spb::kEdgeSwMask;
+    if ((entry & mask) != (want_entry & mask))
+      fail("%s: EDGE_DATA %d reads 0x%08x while the shadow is %s, 0x%08x expected", when.c_str(), linked, entry,
+           kShadowStateName[state], want_entry & mask);
+
+    env.slot_write(slot, SPB_SLOT_EDGE_PTR, uint32_t(linked));
+    env.slot_read(slot, SPB_SLOT_EDGE_DATA);
+    env.check_slot(slot, when);
+  };
+
+  // Loaded and validated
+  env.write_profile(slot, prof);
+  check_derived(SPB_SHADOW_DIRTY, "rate56 written");
+  if (env.validate(slot) != spb::PROF_OK) fail("rate56: the design finds the profile bad");
+  check_derived(SPB_SHADOW_GOOD, "rate56 validated");
+
+  // Second validation: LAYERS read between two STATUS reads that show VALIDATING
+  env.request_validation(slot);
+  int inside = 0;
+  const uint64_t start = bench.cycle();
+  for (;;) {
+    const int before = shadow_state(apb.rd(reg::slot(slot, SPB_SLOT_STATUS)));
+    const uint32_t layers = apb.rd(reg::slot(slot, SPB_SLOT_LAYERS));
+    const int after = shadow_state(apb.rd(reg::slot(slot, SPB_SLOT_STATUS)));
+    if (before != SPB_SHADOW_VALIDATING || after != SPB_SHADOW_VALIDATING) break;
+    if (layers != 0)
+      fail("second validation of rate56: LAYERS reads %u while the shadow is VALIDATING, 0 expected", layers);
+    ++inside;
+    if (bench.cycle() - start > 200000) fail("second validation of rate56 still running after 200000 cycles");
+  }
+  if (inside == 0) fail("second validation of rate56: no LAYERS read fell between two VALIDATING reads of STATUS");
+  if (env.await_validation(slot) != spb::PROF_OK) fail("rate56: the design finds the profile bad at revalidation");
+  check_derived(SPB_SHADOW_GOOD, "rate56 validated again");
+
+  // Header and edge writes of the old values
+  env.slot_write(slot, SPB_SLOT_DECODE, regs[spb::HDR_DECODE]);
+  check_derived(SPB_SHADOW_DIRTY, "DECODE rewritten on a GOOD shadow");
+  env.validate(slot);
+  check_derived(SPB_SHADOW_GOOD, "rate56 validated after the DECODE write");
+  env.slot_write(slot, SPB_SLOT_EDGE_PTR, uint32_t(rewritten));
+  env.slot_write(slot, SPB_SLOT_EDGE_DATA, prof.entry[rewritten] & spb::kEdgeSwMask);
+  check_derived(SPB_SHADOW_DIRTY, strf("EDGE_DATA %d rewritten on a GOOD shadow", rewritten));
+
+  // One row more than the table holds
+  spb::Profile bad = prof;
+  bad.mrows += 1;
+  const int bad_cause = spb::validate(bad).cause;
+  if (bad_cause != spb::PROF_ROW_COUNT)
+    fail("rate56 with %d rows: the model reports %s, ROW_COUNT expected", bad.mrows, spb::prof_cause_name(bad_cause));
+  env.slot_write(slot, SPB_SLOT_SIZE, spb::header_regs(bad)[spb::HDR_SIZE]);
+  const int cause = env.validate(slot);
+  if (cause != spb::PROF_ROW_COUNT)
+    fail("rate56 with %d rows: the design reports cause %d (%s)", bad.mrows, cause, spb::prof_cause_name(cause));
+  check_derived(SPB_SHADOW_BAD, strf("rate56 with %d rows validated", bad.mrows));
+
+  // rate56 committed, then small64 committed over it
+  env.slot_write(slot, SPB_SLOT_SIZE, regs[spb::HDR_SIZE]);
+  env.validate(slot);
+  check_derived(SPB_SHADOW_GOOD, "rate56 validated with its own SIZE");
+  env.commit(slot);
+  check_derived(SPB_SHADOW_DIRTY, "rate56 committed, shadow never loaded", false);
+  const spb::Profile& other = case_profile("small64");
+  const int other_layers = spb::validate(other).layers;
+  env.write_profile(slot, other);
+  if (env.validate(slot) != spb::PROF_OK) fail("small64: the design finds the profile bad");
+  const uint32_t layers = apb.rd(reg::slot(slot, SPB_SLOT_LAYERS));
+  if (layers != uint32_t(other_layers))
+    fail("small64 validated: LAYERS reads %u while the shadow is GOOD, %d expected", layers, other_layers);
+  env.commit(slot);
+  check_derived(SPB_SHADOW_GOOD, "small64 committed over rate56");
+
+  // Events
+  if (apb.rd(SPB_VALIDATE_DONE) != env.validate_done_expect)
+    fail("VALIDATE_DONE reads 0x%02x, 0x%02x expected", apb.rd(SPB_VALIDATE_DONE), env.validate_done_expect);
+  if (apb.rd(SPB_SHADOW_FREE) != env.shadow_free_expect)
+    fail("SHADOW_FREE reads 0x%02x, 0x%02x expected", apb.rd(SPB_SHADOW_FREE), env.shadow_free_expect);
+  if (apb.rd(SPB_IRQ_STATUS) != env.irq_expect)
+    fail("IRQ_STATUS reads 0x%02x, 0x%02x expected", apb.rd(SPB_IRQ_STATUS), env.irq_expect);
+  for (int s = 0; s < kSlots; ++s) env.check_slot(s, strf("slot %d at the end", s));
+  if (!(apb.rd(SPB_STATUS) & SPB_STATUS_IDLE)) fail("STATUS.IDLE clear after every validation ended");
+  bench.set_summary(strf("%d LAYERS reads inside the second validation", inside));
 }
 
 // -----------------------------------------------------------------------------
