@@ -159,7 +159,8 @@ of the last entry that a pop appended to the output,
     x    = min(h, A[0].cost + B.comp, A.comp + B[0].cost)
     comp = sat(max(x, c_last) + offset)
 
-All sums are 8-bit. The input compensation terms matter when an input is nearly
+Sums of two costs are 8-bit, and the sum max(x, c_last) + offset is taken at full width
+before sat. The input compensation terms matter when an input is nearly
 uninformative, such as the message of a punctured symbol: without them the output would
 claim that every unlisted symbol is far less likely than the listed ones.
 
@@ -264,13 +265,16 @@ HARQ buffer with this stream. A retransmission adds it to the buffer with satura
 10. Accuracy
 ============
 
-The fixed-point model is measured against floating-point q-ary belief propagation (BP)
-on the test code (GF(64), N = 256, rate 1/2, n_m = 16, B = 32, 10 iterations) with BPSK
-over AWGN. Both decoders see the same noisy frames. BP takes the natural-log LLRs
-2y/sigma^2, follows the layered order of Section 7 with the same iteration limit and
-stops at the first iteration whose hard decision satisfies every row. The model takes
-round(8 x LLR) clipped to -127 to 127 and the test code's offset of 6. A frame error is
-any wrong codeword symbol.
+The fixed-point model is measured against floating-point q-ary belief propagation (BP) on
+the test code with BPSK over AWGN. The test code is a GF(64) code with N = 256 and rate
+1/2, decoded with n_m = 16, B = 32, an offset of 6 and 10 iterations. It has 16 layers of
+8 rows, and no column is in two layers fewer than four apart, counted cyclically across
+the iteration boundary. Its columns have weight 2 except the final parity column, of
+weight 1, and its rows have weight 4 except one row of weight 3. Both decoders see the
+same noisy frames. BP takes the natural-log LLRs 2y/sigma^2, follows the layered order of
+Section 7 with the same iteration limit and stops at the first iteration whose hard
+decision satisfies every row. The model takes round(8 x LLR) clipped to -127 to 127 and
+the test code's offset. A frame error is any wrong codeword symbol.
 
 Each decoder's crossing of a frame error rate (FER) of 10^-2 is found by linear
 interpolation of log FER between the two Eb/N0 points around it. The model must cross
