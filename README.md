@@ -286,7 +286,7 @@ named.
 | Throughput, test code, 10 iterations, back to back, Offload top with a 500-cycle memory (target 3,600) | 3,301.1 cycles per codeword over 10 frames | make test (throughput_testcode_lat500_offload) |
 | Throughput, test code, 10 iterations, back to back, Offload top with a 200-cycle memory, 4 of 12 jobs retransmissions that combine with their HARQ buffers (target 3,600) | 3,308.9 cycles per codeword over 10 frames | make test (throughput_testcode_harq_offload) |
 | Throughput, test code, Inline top at the full stream rate (target 3,600) | 3,309.2 cycles per codeword over 10 frames; 3,313.6 over 20 frames (22-frame run, make measure) | make test (throughput_testcode_inline); make measure |
-| Throughput, random-structure code with the test code's parameters (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword, on the RTL before the staging change | make measure (throughput_random_offload, throughput_random_inline) |
+| Throughput, random-structure code with the test code's parameters, whose layers share columns one and two apart and wait on those hazards (no target) | 10,046.2 (Offload) and 10,054.8 (Inline) cycles per codeword, on the RTL before the staging change | make measure (throughput_random_offload, throughput_random_inline) |
 | Throughput, test code, decoder core alone | 3,309.9 cycles per codeword over whole pairs of results | make test (dec_core_throughput) |
 | Frame timeline at the check node array, test code (no target) | 6,580.5 cycles from first to last edge, 46.1 to the next first edge in the slot, 122.5 to the result in the core; 6,587.4, 45.8 and 593.7 to the completion at the Offload top (200-cycle memory); 6,578.9, 47.1 and 167.7 at the Inline top | make test (dec_core_throughput, throughput_testcode_offload, throughput_testcode_inline) |
 | Layer latency, test code, B = 2.n_m (a planning budget of 128 cycles, no target) | 134.5 cycles on average, 156 at most, issue to last result | make test (dec_core_layer_latency) |
