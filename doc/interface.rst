@@ -252,7 +252,9 @@ No   Cause           Rule
 6    COL_INDEX       every col < N
 7    COEF            every coef is non-zero and below q
 8    ROW_WEIGHT      every row has 2 to 12 edges
-9    ROW_COUNT       the table holds exactly M rows and its last edge ends a row
+9    ROW_COUNT       the table holds exactly M rows and its last edge ends a row (edges
+                     after the last row_last flag belong to no row, so any number of them
+                     fails this rule)
 10   LAYER           every layer holds 1 to 8 rows, the last edge ends a layer, a
                      layer_last flag sits only on a row_last edge, at most 512 layers
 11   SHARED_COL      no column appears twice in one layer
@@ -266,12 +268,12 @@ No   Cause           Rule
 All registers are 32 bits wide at word-aligned byte addresses. Reserved bits read as
 zero and ignore writes. Byte strobes are ignored: every write writes the whole register.
 An access to an unmapped or unaligned address completes with PSLVERR, reads returning
-zero. Writes to read-only registers are ignored without PSLVERR, and write-only
-registers (ABORT, CMD) read as zero. irq follows IRQ_STATUS & IRQ_ENABLE in the cycle
-after the write that changes either. PREADY is
-low while reset is asserted and until the synchronized reset ends. Accesses complete
-with no wait state, except EDGE_DATA accesses, which wait for the edge-table RAM (up to
-four cycles).
+zero. Writes to read-only registers are ignored, without PSLVERR except at SQ_HEAD and
+CQ_TAIL of an enabled ring (Section 3.3). Write-only registers (ABORT, CMD) read as
+zero. irq follows IRQ_STATUS & IRQ_ENABLE in the cycle after the write that changes
+either. PREADY is low while reset is asserted and until the synchronized reset ends.
+Accesses complete with no wait state, except EDGE_DATA accesses, which wait for the
+edge-table RAM (up to four cycles).
 
 3.1 Global registers
 --------------------
@@ -286,26 +288,31 @@ Offset  Name            Access  Reset        Description
 0x008   CTRL            RW      1            [0] ENABLE: accept new jobs
 0x00C   STATUS          RO      1            [0] IDLE, [15:8] jobs in flight
 0x010   IRQ_STATUS      W1C     0            Interrupt causes (Section 3.4)
-0x014   IRQ_ENABLE      RW      0            Enable per cause
+0x014   IRQ_ENABLE      RW      0            [6:0] enable per cause, read-write in both
+                                             builds, also for causes the build never
+                                             raises
 0x018   SHADOW_FREE     W1C     0            [7:0] one bit per slot
 0x01C   VALIDATE_DONE   W1C     0            [7:0] one bit per slot
 0x020   ABORT           WO      -            Software abort (Section 5.4)
 0x024   ACCEPTED        RO      0            Jobs accepted since reset
 0x028   COMPLETED       RO      0            Jobs completed since reset
-0x02C   ERROR_INFO      RO      0            Last AXI error: [1:0] ring, [2] write,
-                                             [3] descriptor fetch, [4] completion write
+0x02C   ERROR_INFO      RO      0            Last AXI error: [1:0] ring, [2] output,
+                                             HARQ or completion write, [3] descriptor
+                                             fetch, [4] completion write, [4:2] zero
+                                             for a data read
 ======  ==============  ======  ===========  =========================================
 
-STATUS.IDLE is set when no job is in flight, no validation runs and no AXI transfer
-is under way or owed (Offload): no descriptor fetch is under way, no descriptor or
-data transfer waits to be issued, and no read waits for data, no write for W beats or
-its response. A descriptor fetch counts from the cycle in which its ring is picked, and
-a transfer from the cycle in which it is requested. A fetched descriptor that waits for
-CTRL.ENABLE to be set again is not in flight. STATUS.IDLE follows these conditions one
-cycle late. Clearing CTRL.ENABLE stops acceptance only: jobs already accepted complete,
-and a descriptor fetch picked in the cycle in which the write of CTRL completes still
-runs. Before a block reset, software clears CTRL.ENABLE and waits until STATUS.IDLE
-reads 1, so the reset cuts no AXI transfer (Section 7).
+STATUS.IDLE is set when no job is in flight, no validation runs and no AXI transfer is
+under way or owed (Offload): no descriptor fetch is under way, no descriptor or data
+transfer waits to be issued, and no read waits for data, no write for W beats or its
+response. A descriptor fetch counts from the cycle in which its ring is picked, and a
+transfer from the cycle in which it is requested. At most one fetched descriptor waits
+for CTRL.ENABLE to be set again. It is not in flight, and its job is accepted, and
+counted in ACCEPTED and STATUS, only once CTRL.ENABLE is set. STATUS.IDLE follows these
+conditions one cycle late. Clearing CTRL.ENABLE stops acceptance only: jobs already
+accepted complete, and a descriptor fetch picked in the cycle in which the write of CTRL
+completes still runs. Before a block reset, software clears CTRL.ENABLE and waits until
+STATUS.IDLE reads 1, so the reset cuts no AXI transfer (Section 7).
 
 In Inline, a header beat accepted in the cycle in which the write clearing CTRL.ENABLE
 completes starts a job like any other, and no later header beat is accepted until
@@ -388,16 +395,22 @@ Offset  Name         Access  Reset  Description
 Indices count entries modulo the ring size. The submission ring is empty when
 SQ_HEAD = SQ_TAIL, and the completion ring is full when CQ_TAIL + 1 = CQ_HEAD. Base,
 size and index registers of an enabled ring are read-only (writes complete with
-PSLVERR), except SQ_TAIL and CQ_HEAD. Enabling a ring does not change its indices.
+PSLVERR), except SQ_TAIL and CQ_HEAD. SQ_HEAD and CQ_TAIL ignore writes while the ring
+is disabled too, and those writes complete without PSLVERR. Enabling a ring does not
+change its indices.
 
 Completion records of a ring are written only while the ring is enabled. A job of a
 disabled ring still completes, and its record is held in the ring's completion queue
-until the ring is enabled again. Held records are then written in order, at the base
-and size programmed at that time. Record writes that started before ENABLE was cleared
-complete at the addresses they started with, which were computed while the base
-registers were read-only, and the ring writes no further record until their responses
-have returned. A new completion ring base therefore never mixes with the
-old one, whatever the order and timing of the writes to CQ_BASE_LO and CQ_BASE_HI.
+until the ring is enabled again. Held records are then written in order, at the base and
+size programmed at that time. Record writes that started by the cycle in which the write
+clearing ENABLE completes go to the addresses they started with, which were computed
+while the base registers were read-only, and the ring writes no further record until
+their responses have returned. A descriptor fetch of the ring picked by that cycle also
+runs. While ARREADY, AWREADY and WREADY are high and no data transfer is under way or
+owed, the AR handshake of that fetch comes at most four cycles, and the last AW
+handshake of those record writes at most seven cycles, after that cycle. A new
+completion ring base therefore never mixes with the old one, whatever the order and
+timing of the writes to CQ_BASE_LO and CQ_BASE_HI.
 
 CQ_TAIL counts modulo the CQ_SIZE in effect. A record is written at index CQ_TAIL of
 the ring, and CQ_TAIL advances when the record's write response arrives, modulo the
@@ -486,7 +499,9 @@ Word   Bits    Field            Meaning
 1      4       harq_erased      The job combined with an erased buffer
 1      5       op               From the descriptor
 1      8:6     slot             From the descriptor
-2      15:0    seq              Acceptance sequence number, modulo 65,536
+2      15:0    seq              Acceptance sequence number over every ring, encode
+                                and decode, 0 for the first job after reset, modulo
+                                65,536
 3      0       phase            Inverts each time CQ_TAIL wraps to 0, starts at 1
 =====  ======  ===============  ======================================================
 
@@ -514,13 +529,16 @@ complete. An error response on a job's data read or write ends the job as ABORTE
 cause AXI_READ or AXI_WRITE. Every outstanding beat and response is still accepted, and
 the next job then starts. An error response on a completion write keeps that record and
 every later record of the ring in its completion queue, sets CPL_ERROR and stops the
-ring. The responses of the ring's later record writes that were already in flight,
-including one issued in the cycle of the error, are then dropped whatever they say.
-Software clears CPL_ERROR and DESC_ERROR by writing one to them, which restarts the ring
-once every dropped response has returned. Held records are then written again in order
-from CQ_TAIL, at the same indices and with the same content and phase, and each is
-counted once, by the COMPLETION cause and the COMPLETED counter, at the OKAY response
-that advances CQ_TAIL.
+ring. The responses of the ring's later record writes that were already in flight are
+then dropped whatever they say. These are the ring's record writes whose AW handshake
+comes after that of the failed write and before the ring restarts. While AWREADY and
+WREADY are high and no data transfer is under way or owed, the last of them has its AW
+handshake at most seven cycles after the B handshake of the error response. Software
+clears CPL_ERROR and DESC_ERROR by writing one to them, which restarts the ring once
+every dropped response has returned. Held records are then written again in order from
+CQ_TAIL, at the same indices and with the same content and phase, and each is counted
+once, by the COMPLETION cause and the COMPLETED counter, at the OKAY response that
+advances CQ_TAIL.
 
 An error response does not mean that the write missed memory. While CPL_ERROR is set,
 the record at CQ_TAIL and up to three records beyond it (every record whose write was
@@ -592,7 +610,8 @@ Bad, uncommitted    Another beat        Any                 BAD_PROFILE      Yes
 
 Every accepted job produces exactly one packet on axis_out, in acceptance order. Beat 0 is
 a header. Converged and failed jobs follow it with ceil(K.m / 64) beats of information
-bits, bit b in beat 1 + b / 64 at position b mod 64. TLAST marks the last beat.
+bits, bit b in beat 1 + b / 64 at position b mod 64, and the bits of the last beat past
+K.m are zero. TLAST marks the last beat.
 
 ======  ===========  ===========================================================
 Bits    Field        Meaning
@@ -769,6 +788,8 @@ CTRL.ENABLE cleared and a descriptor fetch   The fetch runs and STATUS.IDLE read
 picked in that cycle                         until its data has arrived
 CTRL.ENABLE cleared and an Inline header     The job is accepted and completes, and
 beat accepted in that cycle                  later header beats wait
+Inline ABORT completes in the cycle in       The abort sees that job and aborts it if it
+which a header beat is accepted              is the oldest job not yet completed
 Abort and the job's HARQ write-back          The job completes ABORTED. The buffer is
                                              kept if the write-back had not begun,
                                              invalidated if it had begun and the job
