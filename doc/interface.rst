@@ -405,12 +405,12 @@ until the ring is enabled again. Held records are then written in order, at the 
 size programmed at that time. Record writes that started by the cycle in which the write
 clearing ENABLE completes go to the addresses they started with, which were computed
 while the base registers were read-only, and the ring writes no further record until
-their responses have returned. A descriptor fetch of the ring picked by that cycle also
-runs. While ARREADY, AWREADY and WREADY are high and no data transfer is under way or
-owed, the AR handshake of that fetch comes at most four cycles, and the last AW
-handshake of those record writes at most seven cycles, after that cycle. A new
-completion ring base therefore never mixes with the old one, whatever the order and
-timing of the writes to CQ_BASE_LO and CQ_BASE_HI.
+their responses have returned. A new completion ring base therefore never mixes with the
+old one, whatever the order and timing of the writes to CQ_BASE_LO and CQ_BASE_HI. A
+descriptor fetch of the ring picked by that cycle also runs. While ARREADY, AWREADY and
+WREADY are high and no data transfer is under way or owed, the AR handshake of that
+fetch comes at most four cycles, and the last AW handshake of those record writes at
+most seven cycles, after that cycle.
 
 CQ_TAIL counts modulo the CQ_SIZE in effect. A record is written at index CQ_TAIL of
 the ring, and CQ_TAIL advances when the record's write response arrives, modulo the
@@ -446,7 +446,10 @@ Bit  Cause           Event
 2    VALIDATE_DONE   A validation ended (VALIDATE_DONE register)
 3    DESC_ERROR      A descriptor fetch got an error response (Offload)
 4    CPL_ERROR       A completion write got an error response (Offload)
-5    BURST_ERROR     A burst failed the length checks of Section 5.1 (Inline)
+5    BURST_ERROR     A burst failed the length checks of Section 5.1 (Inline). The
+                     cause is raised in job order, when the job enters the job queue
+                     behind the older jobs, so it can come long after the burst's
+                     TLAST, and always before the job's packet begins
 6    DATA_ERROR      A job's data transfer got an error response (Offload)
 ===  ==============  ============================================================
 
