@@ -78,9 +78,11 @@ test compares each result with the model bit for bit (Section 3).
        n_m (vn_engine_nm9_gf256)
      - passes
    * - Loading, validation and atomic commit with reference counts per copy
-     - Interface Specification, Section 2.4
+     - Interface Specification, Sections 2.4 and 3.2
      - profile_load, commit_refusals, pm_commit_race, pm_refcount, pm_shadow_free,
-       pm_random_a to pm_random_c. refcount.sby proves the counts in make formal
+       pm_random_a to pm_random_c. pm_shadow_derived and profile_shadow_derived read
+       LAYERS and the EDGE_DATA link bits in every shadow state. refcount.sby proves the
+       counts in make formal
      - passes
    * - Rate-compatible puncturing by redundancy version
      - Decoding Algorithm, Sections 8 and 9
@@ -690,7 +692,7 @@ README, Measured Results.
        Interface Specification
      - passes
    * - make coverage (90% of lines and branches, every cover point)
-     - 99.5% of lines, 99.2% of branches, 154 of 155 cover points (the full VN order
+     - 99.5% of lines, 99.2% of branches, 161 of 162 cover points (the full VN order
        queue is a known miss)
      - partly
    * - make formal at small sizes
@@ -711,21 +713,27 @@ README, Measured Results.
        timing models
      - partly
    * - make pnr at both corners, every net routed, no DRC
-     - spb_dma, spb_dec_hold, spb_core_fork, spb_syndrome, spb_core_ram_fifo,
-       spb_enc_pack, spb_former_write, spb_fb_pick, spb_former_lane, spb_gf_perm and
-       spb_regs routed clean at both corners. spb_vn_engine and spb_decision did not
-       finish detailed routing, and the other units were not laid out
+     - With the current constraint, spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork,
+       spb_layer_admit, spb_dec_hold, spb_decision, spb_vn_engine (at a lower density)
+       and spb_prof_ctl routed clean at both corners. spb_former_write missed
+       fast-corner hold by 2.0 ps and was not laid out again after the hold margin was
+       added, so it fails. spb_dma and spb_core_ram_fifo routed clean before the clock
+       uncertainty, drive and load, and spb_fb_pick, spb_former_lane and spb_gf_perm
+       under the earlier constraint (spb_gf_perm and spb_fb_pick also on earlier RTL).
+       The other units were not laid out
      - listed miss
    * - Synthesized netlist passes one top-level test
      - make netlist_top: e2e_small64_inline passed on the Inline top and
-       e2e_small64_offload on the Offload top, each built from its block netlists
-       (Section 7.2). Only these two tests were run on the netlists
+       e2e_small64_offload on the Offload top, each built from the block netlists of
+       this release's make synth (Section 7.2). Only these two tests were run on the
+       netlists
      - outside CI
    * - Netlist started from X leaves reset with every control output known
-     - make xcheck: both tops pass, each with its glue and single blocks from X and the
-       lane blocks as stubs (Section 7.2). The whole tops were not run, and three
-       units (spb_job_router, spb_profile_mgr, spb_layer_sched) fail alone with readies
-       that follow the request fields while no request is made
+     - make xcheck: both tops pass from the block netlists of this release's make synth,
+       each with its glue and single blocks from X and the lane blocks as stubs (Section
+       7.2). spb_job_router, spb_profile_mgr, spb_ctrl and spb_layer_sched pass alone,
+       spb_layer_sched on the RTL before the frame-table refactor. The whole tops were
+       not run
      - partly
 
 7.1 Progress Bounds
@@ -820,8 +828,8 @@ second reset cycle up to the 64th idle cycle after reset. An output that only
 qualifies a valid, ready or grant is data and is not listed.
 
 A top is checked from its block netlists (``ARGS="--netlists ..."``). Icarus took
-7.2 GB to compile the 748,772 cells of the Inline top check (make xcheck), about
-9.6 KB per cell, so the whole Inline top (4,397,588 cells) would need about 42 GB, more
+7.2 GB to compile the 748,758 cells of the Inline top check (make xcheck), about
+9.6 KB per cell, so the whole Inline top (4,378,134 cells) would need about 42 GB, more
 than the 24 GB of the build machines. The whole tops were not started. The lane blocks,
 which the tops hold eight or sixteen times, are named with ``--stubs`` instead. Each is first checked alone from its own block
 netlist and then enters the top as a stub. The stub drives its control outputs at the
