@@ -17,10 +17,10 @@ Both builds have an APB4 register port, one interrupt and one clock.
 This tree is the candidate for release 1.0. Every feature of the requirements is built
 and runs in `make test`, no test shows data corruption or a hang, and every target is
 met or listed with its best figure under Known Issues. The code-change target is met at
-both tops under the rule of Verification, Section 5.1. It is not yet release 1.0,
-because `make pnr` has not laid out the whole unit list on this RTL (see
-Implementation), the 10,000-frame soak and make synth with netlist_top have not run on
-this RTL, and spb_encoder keeps 894 cells of glue outside its laid-out sub-units.
+both tops under the rule of Verification, Section 5.1. make synth and netlist_top ran
+on this RTL. It is not yet release 1.0, because `make pnr` has not laid out the whole
+unit list on this RTL (see Implementation), the 10,000-frame soak has not run on this
+RTL, and spb_encoder keeps 894 cells of glue outside its laid-out sub-units.
 
 ```
              APB4                       AXI4 (Offload)  or  AXI4-Stream in/out (Inline)
@@ -326,30 +326,26 @@ about 600 cycles apart; over whole pairs it is 3,306.6.
 Both tops were synthesized block by block and timed linked in OpenSTA by `make synth`,
 before placement, at the ASAP7 slow corner and 480 MHz (period 2,083 ps), with the
 port delays, clock uncertainty, input driver and output load of syn/constraint.sdc at
-the top's ports. The figures below were measured on this release's RTL; the earlier
-figures in parentheses come from the previous release (before the message memory,
-staging, job-path, FB store and lane pipeline changes, and before the constraint had
-uncertainty, driver and load).
+the top's ports. The figures below were measured on this release's RTL. The figures in
+parentheses come from the previous make synth run, on the RTL before the completion
+queue, descriptor address, frame table, glue leaf and slot register changes.
 
 | Top | Cells | Logic area (um2) | Macros | Macro area (um2) | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- | --- |
-| spb_offload | 4,580,281 (4,684,981) | 624,742 (634,391) | 338 (498) | 247,632 (299,001) | +194.2 (+201.8) | APB read data through the registers and the profile manager (port to port) |
-| spb_inline | 4,397,588 (4,507,341) | 599,769 (610,124) | 337 (497) | 261,268 (312,637) | +229.4 (+294.0) | APB read data through the registers and the profile manager (port to port) |
+| spb_offload | 4,562,162 (4,580,281) | 623,727 (624,742) | 338 (338) | 247,632 (247,632) | +224.0 (+194.2) | APB read data through the registers and the profile manager (port to port) |
+| spb_inline | 4,378,134 (4,397,588) | 598,670 (599,769) | 337 (337) | 261,268 (261,268) | +216.0 (+229.4) | APB read data through the registers and the profile manager (port to port) |
 
-No path fails in either top. The earlier worst path of spb_offload, from the I/O
-sequencer queue through the job router into the frame table's page count, now ends at
-the router's decoder job register and is not among the worst. The next paths that cross
-blocks in spb_offload run from the former through the job router into the I/O block
-(+328.8 ps), from the decision blocks into the scheduler (+491.5 ps), from the message
-memory into the scheduler (+504.4 ps) and from the scheduler through the FB unit, GF
-permutation and VN unit into the operand gather (+525.4 ps). The lane blocks' own worst
-paths are +740.4 ps (FB unit with its check engines) and over +1,100 ps for the others.
-The FB store slot change takes 160 macros and about 51,000 um2 of macro area out of each
-top (40 fakeregfile_128x64 per lane became 20 fakeregfile_64x64). Linking and timing
-took 304 s and 4.0 GB (spb_offload) and 208 s and 3.3 GB (spb_inline), and make synth
-took 2,880 s in all on a machine shared with layouts and a CI run. An earlier run on
-this release's RTL before the FB store, decision and VN engine changes gave 4,592,206
-and 4,410,125 cells, 498 and 497 macros, and +221.3 and +213.3 ps.
+No path fails in either top. The next paths that cross blocks in spb_offload run from
+the former through the job router into the I/O block (+325.2 ps), from the scheduler
+through the FB unit, GF permutation and VN unit into the operand gather (+493.6 ps),
+from the message memory into the scheduler (+499.2 ps) and from the decision blocks into
+the scheduler (+591.8 ps). The lane blocks' own worst paths are +695.4 ps (FB unit with
+its check engines) and over +1,090 ps for the others. Linking and timing took 134 s and
+4.0 GB (spb_offload) and 108 s and 3.3 GB (spb_inline), and make synth took 1,097 s in
+all, beside a layout. Earlier runs gave 4,684,981 and 4,507,341 cells and 498 and 497
+macros before the FB store slot change, which took 160 macros and about 51,000 um2 of
+macro area out of each top (40 fakeregfile_128x64 per lane became 20
+fakeregfile_64x64).
 
 Synthesis results of the units before placement, ASAP7 slow corner, 480 MHz, with 30% of
 the period on every port. Each was measured by `make synth UNIT=<unit>`, and a layout by
@@ -384,7 +380,7 @@ the period on every port. Each was measured by `make synth UNIT=<unit>`, and a l
 | spb_page_alloc | 861 | 131 | +701 | not run |
 | spb_msg_mem | 208,260, was 302,439 (block of make synth) | 25,861 + 89,376 in macros (32 fakeram7_256x256), was 37,184 + 88,060 | +629.9 (register to register +1,174.5) | not run |
 | spb_profile_mgr | 94,109 before the leaf module, not re-run; glue with its sub-units as black boxes 276 cells, 35.8 um2 | 10,210 + 92,115 in macros | +201 | not run |
-| spb_prof_ctl | 23,391 | 2,968 | -6,296 at the reset pins of its 2,540 reset flops, unbuffered in synthesis (register to register +1,273) | not run |
+| spb_prof_ctl | 23,483 | 2,966 | -6,296 at the reset pins of its 2,540 reset flops, unbuffered in synthesis (register to register +1,249) | routed with this release's constraint, 26,294 cells, 3,195 um2: setup +12.4 (slow, port to port from rbus_req to rbus_rsp) and +397 (fast), hold +46.3 (slow) and +8.4 (fast), 0 DRC, 0 unrouted nets; 3,091 s beside make synth and netlist_top, detailed routing 39 min and 8.2 GB, 6,492 violations after its first pass and none after the fifth |
 | spb_prof_etab | 60,674 | 5,637 + 89,376 in macros | +397 | not run |
 | spb_prof_etab (COPIES=4, SYN_REDUCED=1 make synth) | 14,390 | 1,531 + 22,344 in macros (8 fakeram7_256x256) | +360 | not run |
 | spb_prof_validate | 12,274 | 1,677 + 2,739 in macros | +742 | not run |
@@ -447,26 +443,28 @@ on the RTL of that fix the four pass from their own synthesis (22,525, 93,286, 9
 and 316,546 cells; spb_layer_sched before the frame-table refactor of this release was
 merged beside it), as do the leaf units of the glue and the frame table
 with its page return (spb_former_collect 12,280, spb_lane_links 991, spb_fb_writeback
-3,923, spb_slot_control 1,450, spb_ecn_turn 1,123, spb_frame_table 11,936 cells). Both
-tops pass from their block netlists, with the glue and single
-blocks started from X and the lane blocks as stand-ins checked alone (Verification,
-Section 7.2).
+3,923, spb_slot_control 1,450, spb_ecn_turn 1,123, spb_frame_table 11,936 cells). With
+the slot register change, spb_profile_mgr (93,333 cells) and spb_ctrl (94,364) pass from
+their own synthesis, and both tops pass from the block netlists of this release's make
+synth, with the glue and single blocks started from X and the lane blocks as stand-ins,
+each checked alone first (Verification, Section 7.2).
 
 | Check (make xcheck, Icarus) | Cells | Compile | Run |
 | --- | --- | --- | --- |
-| spb_inline, lanes as stand-ins | 748,772 | 215 s, 7.2 GB | 151 s, 2.5 GB |
-| spb_offload, lanes as stand-ins | 931,465 | 207 s, 8.9 GB | 145 s, 3.2 GB |
+| spb_inline, lanes as stand-ins | 748,758 | 73 s, 7.2 GB | 49 s, 2.5 GB |
+| spb_offload, lanes as stand-ins | 932,786 | 92 s, 8.9 GB | 62 s, 3.2 GB |
 | spb_layer_sched (block, 4 sub-blocks, before the ready fix) | 319,613 | 47 s, 2.7 GB | 53 s (failed: c2v_ready, fdone_ready) |
 | spb_fb_unit (block, with check engines) | 315,287 | 65 s, 2.7 GB | 65 s |
 | spb_msg_mem (block) | 209,227 | 27 s, 2.0 GB | 27 s |
 
 `make netlist_top` built the Inline top in Verilator from its 17 block netlists
-(4,397,588 cells) of this release's make synth. Its 11 block libraries took 3,729 s
-(peak 3.8 GB) and the final build 195 s, 5,498 s of CPU time in all, and
-e2e_small64_inline (seed 1) passed in 202 s. The Offload top (19 netlists, 4,580,281
-cells) reused the 9 libraries it shares with Inline and built 4 more in 284 s. Its final
-build took 224 s (1,069 s of CPU time in all), and e2e_small64_offload passed in 208 s.
-In both tests 10 jobs converged, every one equal to the model, and the H check passed.
+(4,378,134 cells) of this release's make synth. Its 11 block libraries and the final
+build took 1,825 s added up, 834 s of wall-clock time with four builds at a time (1,942 s
+of CPU time, peak 4.0 GB), and e2e_small64_inline (seed 1) passed in 49 s. The Offload
+top (19 netlists, 4,562,162 cells) reused the 9 libraries it shares with Inline and built
+4 more, 339 s added up and 277 s of wall-clock time (441 s of CPU time), and
+e2e_small64_offload passed in 56 s. In both tests 10 jobs converged, every one equal to
+the model, and the H check passed.
 
 ## Implementation
 
@@ -599,11 +597,12 @@ with their failure messages and do not fail `make test`.
 | Soak of 10,000 frames on this release's RTL not completed | make soak (COVERAGE=0) ran on this release's RTL beside other work and was stopped before its end: the Offload run had completed 8,000 frames (7,027,484 cycles) and the Inline run 7,000 (6,492,555 cycles), each without a lost, duplicated or mismatched frame and without a checker or watchdog failure, after about 2 hours and 55 minutes of the long runs. Because the run did not end, its count of commits with a frame in flight was not evaluated. At about 20 minutes per 1,000 frames on one core, 10,000 frames take about 3.5 hours per build, so SOAK_TIMEOUT is 21,600 s. Earlier, 1,000 frames per build passed with the multi-page codes and four rings on the RTL before the decoder-core and job-path changes of this release. In that Inline run no commit under traffic had six or more pages. |
 | Descriptor fetch takes one more cycle | spb_ring_fe computes a descriptor's address in a cycle of its own after the ring pick, which moved its worst data-pin path before placement from +122 to +303 ps (make synth UNIT=spb_ring_fe, 32,993 cells; the figure leaves out the reset pins, as in the row below). Each descriptor fetch takes one cycle more; the test-code throughput figures of make test are unchanged with it (3,311.7, 3,301.1 and 3,308.9 cycles per codeword at the Offload top). |
 | Converged frames checked against H through the model's codeword | A decode returns only its information bits, so the H check takes the model's codeword after the design's output matched it bit for bit; the design's parity decisions are not visible at the ports. |
-| Layout of most units not run | make pnr over the whole of syn/units.txt has not run. On this release's RTL with its constraint (clock uncertainty, input drive and output load), spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>), and so did spb_vn_engine at a lower density and spb_regs again with the zero input minimum delay and the 15 ps hold margin. spb_former_write, which missed fast-corner hold by 2.0 ps before the hold margin, was not laid out again. spb_enc_solve reached detailed routing in 85 minutes on a loaded machine (macro placement 9 minutes, global placement 9, clock tree 6, pin access within the global-route step 21) and was then stopped by the kernel's out-of-memory handler at 10.5 GB, with 1,541 violations halfway through its first pass; spb_decision was stopped the same way at 6.9 GB in its second pass, because three layouts shared 24 GB with simulation builds, and then routed clean at the common density when run again alone. None of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2), spb_fb_out, spb_harq_ctl, spb_ring_fe or the reduced spb_msg_mem has been laid out on this RTL. The glue of a split unit is not laid out: spb_encoder keeps 894 cells outside its sub-units, spb_profile_mgr 276, spb_layer_sched 44 and the others 66 or fewer (Implementation). |
-| Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops, register to register +1,273; spb_ring_fe: -1,137 ps at the set pin of a fetch state flop, register to register +809). The layout buffers the reset. |
-| Thin hold margins and the port reference | Before the 15 ps hold margin of syn/config.mk, fast-corner hold on macro inputs was +12 ps (spb_dma), +3.1 ps (spb_dec_hold) and -2.0 ps (spb_former_write, which failed), because the flow repaired hold only to zero. With the margin, spb_regs routed with +9.7 to +11.0 ps at the fast corner (make pnr UNIT=spb_regs, two runs), so the routed parasitics still take part of the margin back; the three units above were not laid out again. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
+| Layout of most units not run | make pnr over the whole of syn/units.txt has not run. On this release's RTL with its constraint (clock uncertainty, input drive and output load), spb_regs, spb_syndrome, spb_enc_pack, spb_core_fork, spb_layer_admit (narrow port) and spb_dec_hold routed with no DRC and no negative setup or hold at either corner (make pnr UNIT=<unit>), and so did spb_vn_engine at a lower density, spb_regs again with the zero input minimum delay and the 15 ps hold margin, and spb_prof_ctl with the slot register change. spb_former_write, which missed fast-corner hold by 2.0 ps before the hold margin, was not laid out again. spb_enc_solve reached detailed routing in 85 minutes on a loaded machine (macro placement 9 minutes, global placement 9, clock tree 6, pin access within the global-route step 21) and was then stopped by the kernel's out-of-memory handler at 10.5 GB, with 1,541 violations halfway through its first pass; spb_decision was stopped the same way at 6.9 GB in its second pass, because three layouts shared 24 GB with simulation builds, and then routed clean at the common density when run again alone. None of spb_ecn_sorter, spb_prof_etab (COPIES=4), spb_layer_issue (LANE_DEPTH=2), spb_fb_out, spb_harq_ctl, spb_ring_fe or the reduced spb_msg_mem has been laid out on this RTL. The glue of a split unit is not laid out: spb_encoder keeps 894 cells outside its sub-units, spb_profile_mgr 276, spb_layer_sched 44 and the others 66 or fewer (Implementation). |
+| Synthesis timing counts unbuffered reset pins | The synthesis report of a unit times the asynchronous set and reset pins while the reset net is still unbuffered, so a unit with many reset flops fails timing_ok at synthesis (spb_prof_ctl: -6,296 ps over 2,540 reset flops, register to register +1,249; spb_ring_fe: -1,137 ps at the set pin of a fetch state flop, register to register +809). The layout buffers the reset. |
+| Ring stop bounds at the AXI ports not measured | The Interface Specification (Sections 3.3 and 4.4) bounds in cycles at the AXI ports the descriptor-fetch AR and the last record AW that can follow the write clearing a ring's ENABLE (four and seven cycles), and the last record AW whose response is dropped after a completion-write error (seven cycles). These bounds were derived by reading the ring front end, completion queue and DMA RTL, and no test measures them. |
+| Thin hold margins and the port reference | Before the 15 ps hold margin of syn/config.mk, fast-corner hold on macro inputs was +12 ps (spb_dma), +3.1 ps (spb_dec_hold) and -2.0 ps (spb_former_write, which failed), because the flow repaired hold only to zero. With the margin, spb_regs routed with +9.7 to +11.0 ps at the fast corner (make pnr UNIT=spb_regs, two runs) and spb_prof_ctl with +8.4 ps (make pnr UNIT=spb_prof_ctl, at an input port into a flop), so the routed parasitics still take part of the margin back; the three units above were not laid out again. Port delays are counted from one flop's clock pin, so skew inside a unit (up to 108 ps in spb_dma at the slow corner) moves the port hold check by up to that amount either way. |
 | Full-top timing before placement, lane blocks as models | make synth times the linked tops at the slow corner with an ideal clock, no wire load and no hold check. The lane blocks enter the link as timing models, 24 ps pessimistic in the one comparison made (spb_layer_sched with its gathers). |
-| Netlist simulation of the tops | make netlist_top runs one short test per top (e2e_small64_inline, e2e_small64_offload) without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it. Whether the block libraries start from the harness's random state was not checked. The whole tops were not started from X, because Icarus would need about 42 GB (Inline) and 44 GB (Offload), estimated from the memory per cell of the top checks and not measured. make xcheck starts each top's glue and single blocks from X, with the lane blocks as stand-ins checked alone; the tops were not checked that way on the final RTL of this release. The held inputs of make xcheck (valids, readies, strobes and register levels, which the Interface Specification requires to be known) stay at zero, and every other input is driven from X. The control and held port lists of dv/netlist/units.txt are written by hand. |
+| Netlist simulation of the tops | make netlist_top runs one short test per top (e2e_small64_inline, e2e_small64_offload) without checkers or their DPI monitors, so the code_switch_*, corner_* and soak_* tests cannot run on it. Whether the block libraries start from the harness's random state was not checked. The whole tops were not started from X, because Icarus would need about 42 GB (Inline) and 44 GB (Offload), estimated from the memory per cell of the top checks and not measured. make xcheck starts each top's glue and single blocks from X, with the lane blocks as stand-ins checked alone. The held inputs of make xcheck (valids, readies, strobes and register levels, which the Interface Specification requires to be known) stay at zero, and every other input is driven from X. The control and held port lists of dv/netlist/units.txt are written by hand. |
 | Read data of the RAM wrappers is not held with macros (ram_macros_hold) | The wrappers promise read data only in the cycle after the read (Microarchitecture, Section 4); the register arrays hold it, the macro models do not. Every top-level test runs on the macro models and passes. The testbench counts hold errors and read errors apart, and only the hold messages are listed, so a wrong read in the cycle after a read fails the run. |
 | VN order queue never fills | The queue has 16 entries, but at most 9 are held in the tests (four engines with two edges each and the bypass register). The cover point stays in the list as a known miss; unreachability is argued, not proved. |
 | Mutant miters M010 and M017 start from equal state | Unlike the miters of M013, M020 and M027, the miters of M010 (spb_vn_engine) and M017 (spb_rate_rec) assume in their first cycle that both copies hold the same state, registers outside the reset included, and start them from reset from there. A difference at power-up in a register that the reset does not clear is therefore outside these two proofs. |
