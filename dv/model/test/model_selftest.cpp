@@ -752,7 +752,10 @@ void test_slot() {
   st = slot.read(SREG_STATUS).rdata;
   check(((st >> 16) & 3) == SHADOW_BAD && ((st >> 18) & 0xF) == PROF_FIELD, "slot: BAD shadow and cause");
   slot.write(SREG_EDGE_PTR, 0);
-  check(slot.read(SREG_EDGE_DATA).known == 0x000FFFFFu, "slot: link bits of a BAD table are not predicted");
+  const ApbResult bad_entry = slot.read(SREG_EDGE_DATA);
+  check(bad_entry.known == 0xFFFFFFFFu && bad_entry.rdata == (bad.entry[0] & kEdgeSwMask),
+        "slot: link bits of a BAD table do not read 0");
+  check(slot.read(SREG_LAYERS).rdata == 0, "slot: LAYERS of a BAD shadow does not read 0");
   slot.take_shadow_free();
   check(!slot.write(SREG_CMD, 2).error, "slot: COMMIT of a BAD shadow refused");
   st = slot.read(SREG_STATUS).rdata;
