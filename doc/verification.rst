@@ -704,8 +704,9 @@ README, Measured Results.
        waived
      - passes
    * - CI within half an hour
-     - A clean-clone run of .ci/run took 1,097 s on 8 free cores (make test 1,003 s) and
-       4,124 s on 2 pinned cores beside other work (make test 3,955 s), README, Testing
+     - A clean-clone run of .ci/run took 1,144 s on 8 free cores (make test 1,052 s) and,
+       before the slot register change, 4,124 s on 2 pinned cores beside other work (make
+       test 3,955 s), README, Testing
      - passes
    * - make synth of the full design at 480 MHz
      - Both tops synthesized block by block and timed linked in OpenSTA with positive

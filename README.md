@@ -224,26 +224,26 @@ e2e_large_frames_offload and e2e_large_frames_inline stay in make test at full l
 With the moves above, the Inline one is the only top-level test of the Inline build that
 decodes GF(64) frames of several pages at n_m = 32 and with column weight 4.
 
-Two clean-clone runs of `.ci/run` on this release's RTL measured the aims of half an hour
-on 8 cores and 100 minutes on 2. The 8-core run took 1,097 s (18 minutes) on the whole
-machine with nothing else running. The 2-core run (`taskset -c 0,1 bash .ci/run`) took
-4,124 s (69 minutes) while the other six cores ran another CI run and a layout. Its
+Clean-clone runs of `.ci/run` measured the aims of half an hour on 8 cores and 100
+minutes on 2. The 8-core run, on this release's final RTL and tests, took 1,144 s (19
+minutes) on the whole machine with nothing else running. The 2-core run (`taskset -c 0,1
+bash .ci/run`) took 4,124 s (69 minutes), on the RTL before the slot register change and
+three fewer tests, while the other six cores ran another CI run and a layout. Its
 coverage step failed on two exclusions of dv/coverage/coverage.vlt whose lines the
 completion-queue change had moved, and it passed on the same data once they were
-corrected; the 8-core run is on the corrected tree. Package installation is included in
-both. The table below gives each step; lint and elab run beside make test at low
+corrected. Package installation is included in both. The table below gives each step; lint and elab run beside make test at low
 priority, and make formal and prove.py beside it at normal priority.
 
 | Step | 8 cores (measured) | 2 cores (measured) |
 | --- | --- | --- |
-| lint | 343 s, beside make test | 933 s, beside make test |
-| elab | 713 s, beside make test | 1,571 s, beside make test |
-| formal | 213 s, beside make test | 542 s, beside make test |
-| mutant proofs | 142 s, beside make test | 225 s, beside make test |
-| make test | 1,003 s (262 passed, 6 known, 0 failed) | 3,955 s (262 passed, 6 known, 0 failed) |
+| lint | 393 s, beside make test | 933 s, beside make test |
+| elab | 718 s, beside make test | 1,571 s, beside make test |
+| formal | 217 s, beside make test | 542 s, beside make test |
+| mutant proofs | 139 s, beside make test | 225 s, beside make test |
+| make test | 1,052 s (265 passed, 6 known, 0 failed) | 3,955 s (262 passed, 6 known, 0 failed) |
 | coverage | 4 s | 4 s (failed, see above) |
-| mutant table and mutant run | 87 s (25 killed, 6 equivalent rows not simulated) | 161 s |
-| total | 1,097 s (18 minutes) | 4,124 s (69 minutes) |
+| mutant table and mutant run | 84 s (25 killed, 6 equivalent rows not simulated) | 161 s |
+| total | 1,144 s (19 minutes) | 4,124 s (69 minutes) |
 
 `dv/scripts/ci_estimate.py` replays the scheduling of make test and the CI lanes over the
 CPU seconds of dv/tests/test_seconds.txt; it gives 1,044 s on 8 cores and 4,133 s on 2.
@@ -311,8 +311,8 @@ named.
 | Fixed-point model against float BP at FER 0.01 (target 0.4 dB) | 0.350 dB (95% interval 0.268 to 0.435) on a fresh seed family, BP 1.528 dB, model 1.878 dB Eb/N0; 0.347 dB (0.273 to 0.422) on the seeds the LLR scale was chosen on | make accuracy |
 | Formal proofs (24 checks) | reference counts, validation, per-ring completion order and no completion record written to an index software has not released (rings of 4 to 4,096 entries), page ownership and job order of the page allocator with its page return (4 pages, 4 frames, complete k-induction, depth 4), sorter output (also over GF(256) with operand costs up to COST_MAX, so sums saturate, depth 3), Inline issue order and output packets: complete k-induction (depths 2 to 4); progress with stalls, aborts and error responses free, counted in cycles in which the environment offers what the unit waits on: a complete oldest completion record written within 26, also when CQ_TAIL is an index being rewritten (k-induction depth 2, full sizes, 16 reached), a packet ended within its data beats plus one (k-induction depth 3, up to 128 data beats, bound reached at 32), an Inline job issued within 53 with bursts and rate-recovery outputs of up to 16 beats (k-induction depth 2; 11 at two beats, 10 reached); encoder scans at least 5 cycles apart (depth 2). 542 s wall in the 2-core clean-clone run, one check at a time beside make test | make formal |
 | Mutants (deliberate test bugs on copies) | 31 rows: 25 caught by their tests (M006, M014, M031 and M034 by the cycle watchdog), 6 proved equivalent (M025 with eqy; M010, M013, M017, M020 and M027 with SymbiYosys miters; the miters of M013, M020 and M027 start both copies from reset with free internal state, k-induction depths 8, 1 and 1, the miters of M010 and M017 from equal state, see Known Issues), none waived. M030, retired earlier as a line gone although its line had moved into spb_offload_stream.sv, was restored there by the relocate command and is caught; M023 and M026 were relocated after the completion-queue changes and are caught | .ci/run (mutants.py run, prove.py) |
-| Line and branch coverage of rtl/ | 99.5% of line points (1,513 of 1,520) and 99.2% of branch points (2,269 of 2,288) after the listed exclusions; 161 of 162 cover points hit, the full VN order queue listed as a known miss | make coverage (8-core clean-clone run of .ci/run) |
-| CI steps, clean clone | 1,097 s on 8 cores, 4,124 s on 2 cores (Testing) | .ci/run |
+| Line and branch coverage of rtl/ | 99.5% of line points (1,514 of 1,521) and 99.2% of branch points (2,273 of 2,292) after the listed exclusions; 161 of 162 cover points hit, the full VN order queue listed as a known miss | make coverage (8-core clean-clone run of .ci/run) |
+| CI steps, clean clone | 1,144 s on 8 cores, 4,124 s on 2 cores before the slot register change (Testing) | .ci/run |
 
 The decoder core and the tops decode the test code at the same rate. In every
 throughput run a frame takes about 6,580 cycles from its first to its last edge at the
